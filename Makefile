@@ -1,0 +1,49 @@
+# Imatra-TPC build and regression
+
+include tools/tools.mk
+
+BUILD_DIR ?= $(CURDIR)/build
+export BUILD_DIR
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+LINT_TOPS := imt_top imt_siso_lane imt_blk_bank
+VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
+                 +incdir+rtl/include rtl/imt_lint.vlt
+
+.PHONY: all ci lint test elab mutants synth pnr coverage formal accuracy clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint:
+	@echo "lint: verilator and slang on each shipped build"
+	@for top in $(LINT_TOPS); do \
+	  echo "lint: $$top"; \
+	  $(VERILATOR_LINT) -f rtl/imt_top.f --top-module $$top || exit 1; \
+	  slang -q -f rtl/imt_top.f --top $$top || exit 1; \
+	done
+	@echo "lint: clean"
+
+test:
+	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
+
+elab:
+	@echo "elab: synthesis reads the whole design"
+	@mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_CMD) > $(BUILD_DIR)/elab/elab.log 2>&1 || { cat $(BUILD_DIR)/elab/elab.log; exit 1; }
+	@cat $(BUILD_DIR)/elab/elab.log
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --runner $(MUTANT_RUN) --ci
+
+synth:
+	$(SYNTH_TOP)
+
+accuracy:
+	$(PYTHON) dv/py/imt_float_model.py --blocks 200 --csv $(BUILD_DIR)/accuracy/float.csv
+
+clean:
+	rm -rf $(BUILD_DIR)

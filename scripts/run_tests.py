@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Regression runner: runs the tests of a list in parallel and prints a summary."""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def read_list(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            name = words[0]
+            seeds = [1]
+            random_init = ""
+            for word in words[1:]:
+                if word.startswith("seeds="):
+                    seeds = [int(s) for s in word[6:].split(",")]
+                elif word.startswith("random_init="):
+                    random_init = word[12:]
+            for seed in seeds:
+                entries.append((name, seed, random_init))
+    return entries
+
+
+def read_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run_one(entry, runner):
+    name, seed, random_init = entry
+    env = dict(os.environ)
+    if random_init:
+        env["SIM_RANDOM_INIT"] = random_init
+    start = time.time()
+    proc = subprocess.run([runner, name, str(seed)], cwd=ROOT, env=env,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    return name, seed, proc.returncode, proc.stdout, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
+    parser.add_argument("--runner", default=os.path.join(ROOT, "tools", "sim.sh"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="")
+    args = parser.parse_args()
+
+    entries = read_list(args.list)
+    if args.only:
+        entries = [e for e in entries if e[0] in args.only.split(",")]
+    known = read_known(args.known)
+    if not entries:
+        print("no tests in the list")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = expected = 0
+    print(f"running {len(entries)} tests on {args.jobs} jobs")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, e, args.runner) for e in entries]
+        for future in concurrent.futures.as_completed(futures):
+            name, seed, code, output, seconds = future.result()
+            if code == 0:
+                passed += 1
+                print(f"PASS {name} seed {seed} ({seconds:.0f} s)", flush=True)
+            elif name in known:
+                expected += 1
+                print(f"KNOWN {name} seed {seed} ({seconds:.0f} s): {known[name]}", flush=True)
+            else:
+                failed += 1
+                print(output.rstrip())
+                print(f"FAIL {name} seed {seed} ({seconds:.0f} s)", flush=True)
+
+    if expected:
+        print(f"{expected} known failures, listed in the known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
