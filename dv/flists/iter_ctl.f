@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/imt_decoder.f
+dv/checkers/imt_sched_checker.sv
+dv/units/iter_ctl/tb_iter_ctl.sv
