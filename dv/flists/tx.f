@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/lib/imt_rst_sync.v
+rtl/imt_tx_enc.v
+rtl/imt_tx.v
+dv/checkers/imt_tx_checker.sv
+dv/units/tx/tb_tx.sv
