@@ -63,9 +63,7 @@ module imt_blk_work (
   integer l;
   integer u;
   integer rr;
-  integer rd_pos;
   integer rd_bit;
-  integer wr_pos;
   integer wr_bit;
 
   // Bank ports of both contexts
@@ -162,10 +160,14 @@ module imt_blk_work (
     for (t = 0; t < BANKS; t = t + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
         for (u = 0; u < SIDE; u = u + 1) begin
-          rd_pos = wb_rd_col ? (u * SIDE + l) : (l * SIDE + u);
           rd_bit = l * LINE + t * SIDE + u;
-          rd_c_pos = rd_tiles[t*RD_W+rd_pos*C_W+:C_W];
-          rd_r_pos = rd_tiles[t*RD_W+TC_W+rd_pos*R_W+:R_W];
+          if (wb_rd_col) begin
+            rd_c_pos = rd_tiles[t*RD_W+(u*SIDE+l)*C_W+:C_W];
+            rd_r_pos = rd_tiles[t*RD_W+TC_W+(u*SIDE+l)*R_W+:R_W];
+          end else begin
+            rd_c_pos = rd_tiles[t*RD_W+(l*SIDE+u)*C_W+:C_W];
+            rd_r_pos = rd_tiles[t*RD_W+TC_W+(l*SIDE+u)*R_W+:R_W];
+          end
           siso_in_c_sign[rd_bit] = rd_c_pos[CMAG_W];
           siso_in_c_mag[rd_bit*CMAG_W+:CMAG_W] = rd_c_pos[CMAG_W-1:0];
           if (wb_rd_c_as_r) begin
@@ -187,13 +189,22 @@ module imt_blk_work (
     for (t = 0; t < BANKS; t = t + 1) begin
       for (l = 0; l < LANES; l = l + 1) begin
         for (u = 0; u < SIDE; u = u + 1) begin
-          wr_pos = siso_out_col ? (u * SIDE + l) : (l * SIDE + u);
           wr_bit = l * LINE + t * SIDE + u;
-          wr_tiles[t*WR_W+wr_pos*R_W+:R_W] = {
-            siso_out_r_sign[wr_bit], siso_out_r_mag[wr_bit*RMAG_W+:RMAG_W]
-          };
-          wr_tiles[t*WR_W+TR_W+wr_pos] = siso_out_dec[wr_bit];
-          wr_tiles[t*WR_W+TR_W+TILE_POS+wr_pos] = siso_out_h[wr_bit];
+
+          // Use constant indices per orientation to keep the gather a plain mux
+          if (siso_out_col) begin
+            wr_tiles[t*WR_W+(u*SIDE+l)*R_W+:R_W] = {
+              siso_out_r_sign[wr_bit], siso_out_r_mag[wr_bit*RMAG_W+:RMAG_W]
+            };
+            wr_tiles[t*WR_W+TR_W+(u*SIDE+l)] = siso_out_dec[wr_bit];
+            wr_tiles[t*WR_W+TR_W+TILE_POS+(u*SIDE+l)] = siso_out_h[wr_bit];
+          end else begin
+            wr_tiles[t*WR_W+(l*SIDE+u)*R_W+:R_W] = {
+              siso_out_r_sign[wr_bit], siso_out_r_mag[wr_bit*RMAG_W+:RMAG_W]
+            };
+            wr_tiles[t*WR_W+TR_W+(l*SIDE+u)] = siso_out_dec[wr_bit];
+            wr_tiles[t*WR_W+TR_W+TILE_POS+(l*SIDE+u)] = siso_out_h[wr_bit];
+          end
         end
       end
     end

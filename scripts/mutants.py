@@ -44,7 +44,9 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(r"state|valid|_en\b|enable|count|cnt|start|lock|ready|sob|eob|pass|slot|"
                            r"ctx|busy|done|hold|step|miss|epoch|rst|wr_|rd_|sel")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|module|endmodule|"
-                  r"integer|genvar|\.|\)|\(|assert|end\b|begin\b|else\s*$)")
+                  r"integer|genvar|\.|\)|\(|assert|end\b|begin\b|else\s*$|for\s*\()")
+# Replication counts and loop bounds only change widths or hang, so they are skipped
+SKIP_ANYWHERE = re.compile(r"\{\{|\{\(")
 
 
 def unit_files(prefix):
@@ -61,7 +63,7 @@ def candidates(unit):
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//", 1)[0]
-                if not code.strip() or SKIP.match(code):
+                if not code.strip() or SKIP.match(code) or SKIP_ANYWHERE.search(code):
                     continue
                 for pattern, replacement in OPERATORS:
                     if re.search(pattern, code):
