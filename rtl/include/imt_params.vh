@@ -1,5 +1,8 @@
 // Imatra-TPC shared constants
 
+// Every module uses only part of these constants, so unused ones are not lint findings
+/* verilator lint_off UNUSEDPARAM */
+
 // Line and LLR format
 localparam integer IMT_BUS_LANES      = 160;
 localparam integer IMT_LLR_W          = 5;
@@ -76,3 +79,5 @@ localparam integer IMT_ST_CORR_LO     = 9;
 localparam integer IMT_ST_CORR_W      = 15;
 localparam integer IMT_ST_SEQ_LO      = 24;
 localparam integer IMT_ST_SEQ_W       = 8;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Imatra-TPC register map
 
+// Every module uses only part of these constants, so unused ones are not lint findings
+/* verilator lint_off UNUSEDPARAM */
+
 localparam integer IMT_APB_ADDR_W       = 12;
 localparam integer IMT_APB_DATA_W       = 32;
 
@@ -56,3 +59,5 @@ localparam [4:0]  IMT_SCALE_DEFAULT     = 5'd16;
 localparam [4:0]  IMT_CLIP_BASE_DEFAULT = 5'd8;
 localparam [24:0] IMT_ALPHA_DEFAULT     = {5'd12, 5'd10, 5'd10, 5'd8, 5'd8};
 localparam [24:0] IMT_BETA_DEFAULT      = {5'd16, 5'd14, 5'd12, 5'd10, 5'd8};
+
+/* verilator lint_on UNUSEDPARAM */
