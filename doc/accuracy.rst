@@ -1,0 +1,130 @@
+Decoding accuracy
+=================
+
+The accuracy of the decoder is measured against a floating-point max-log
+Chase-Pyndiah model with a channel generator of its own. The model decodes
+the same product code as the block with the same search as the SISO lane
+(4 least reliable positions, 16 test patterns, extended Hamming syndrome
+decoding, max-log competitor metric, beta where no competitor exists) over
+six passes, rows first. It keeps every value in floating point and applies
+no clipping, no saturation and no quantization, so
+R_next = C + alpha_m x W with W = d x (M_competitor - M_decision) - R.
+Its lane was compared with a brute-force evaluation of the candidates on
+random lines and agrees with it.
+
+A second model implements the Decoding algorithm chapter bit for bit in
+NumPy, including conditioning, the block mean and its table lookup for the
+next block, and the lane's integer arithmetic. It gives an early estimate of
+the fixed-point loss before the RTL curve exists. Both models run every line
+of a pass, and many blocks, as one vectorized array operation.
+
+Channel
+-------
+
+Every block carries the default alignment word and a random payload, is
+encoded by the model's own NumPy encoder and sent with BPSK, bit 0 as +1
+and Es = 1, over real AWGN. The SNR is given as Eb/N0 per payload bit. The
+code rate counts the alignment word as overhead, R = 14,336 / 16,384 = 0.875,
+so Es/N0 = R x Eb/N0 and the noise variance per sample is
+sigma^2 = 1 / (2 R Eb/N0). The channel LLR is 2y / sigma^2, positive for bit 0.
+Each Eb/N0 point has its own seed, so the two models see the same blocks and
+the same noise at a point.
+
+The fixed-point input code is the LLR times the input scale Q, rounded to
+the nearest integer and saturated to -16..15. Q is 1 LSB per LLR unit. You
+must drive the RTL with the same convention for its curve to be comparable.
+
+Float equivalents of the tables
+-------------------------------
+
+The float model takes the default register tables of ``imt_regmap.vh``.
+Alpha of pass m is the register code divided by 16. Beta of pass m is the
+integer beta that the lane receives, min(31, (beta_m x scale + 8) >> 4),
+divided by Q, because one LSB of the fixed-point R is 1/Q LLR units. With
+the default scale of 16 and Q = 1 this gives:
+
+===== ===== ====== ==========
+pass  alpha beta   clip bound
+===== ===== ====== ==========
+1     0.5   8      none
+2     0.5   10     none
+3     0.625 12     none
+4     0.625 14     none
+5     0.75  16     none
+===== ===== ====== ==========
+
+The fixed-point model uses the same tables, gain 8, a clip bound of
+min(31, 8 + 2 x mean) from the previous block's mean, entry 15 for the first
+block of each point, and early termination off. Early termination was also
+run and gave the same crossing.
+
+Measured curves
+---------------
+
+Each point decodes 200 blocks (2,867,200 payload bits).
+
+======== ========== ===============
+Eb/N0 dB float BER  fixed-point BER
+======== ========== ===============
+3.8      7.56e-3    9.20e-3
+3.9      3.51e-3    4.76e-3
+4.0      1.64e-3    2.26e-3
+4.1      4.92e-4    7.76e-4
+4.2      4.64e-5    1.03e-4
+4.3      8.37e-6    1.36e-5
+4.4      0          2.79e-6
+4.5      0          0
+======== ========== ===============
+
+The crossing of BER 1e-4 is found by linear interpolation of log10(BER)
+between the last point at or above 1e-4 and the next point with errors. The
+float model crosses at 4.167 dB and the fixed-point model at 4.202 dB, a gap
+of 0.034 dB against the 0.25 dB allowed.
+
+The float model is tied to the fixed-point beta, so a smaller beta also
+improves the reference. Each row below is a float curve and a fixed-point
+curve run with the same settings (crossings in dB).
+
+====== ============== ===== ===== ======
+Q      beta codes     float fixed gap
+====== ============== ===== ===== ======
+0.5    8,10,12,14,16  4.338 4.465 +0.126
+0.75   8,10,12,14,16  4.235 4.312 +0.077
+1      8,10,12,14,16  4.167 4.202 +0.034
+1.5    8,10,12,14,16  4.109 4.134 +0.026
+2      8,10,12,14,16  4.051 4.109 +0.058
+1.5    4,5,6,7,8      4.002 4.013 +0.011
+2      4,5,6,7,8      3.974 3.993 +0.019
+====== ============== ===== ===== ======
+
+Every setting meets the target. Halving the beta codes (or setting the beta
+scale of the mean table to 8) with Q of 1.5 or 2 moves the fixed-point
+crossing down by about 0.2 dB. The float model with beta of 1 to 2 LLR units
+crosses at 3.98 dB, so the default fixed-point curve lies 0.22 dB from the
+best float curve measured.
+
+Running
+-------
+
+``make accuracy`` runs both models over 3.8 to 4.5 dB in steps of 0.1 dB and
+compares the curves. Each curve takes about one minute. You can run the steps
+yourself:
+
+.. code-block:: sh
+
+   python3 dv/py/imt_float_model.py --csv build/accuracy/float.csv
+   python3 dv/py/imt_fixed_model.py --csv build/accuracy/fixed.csv
+   python3 dv/py/ber_compare.py build/accuracy/float.csv build/accuracy/fixed.csv
+
+Both models accept ``--ebn0``, ``--blocks``, ``--alpha``, ``--beta``,
+``--scale`` and ``--llr-scale``, and the fixed-point model also ``--gain``,
+``--clip-base`` and ``--early-term``. ``imt_float_model.py --self-test``
+checks its encoder against galois and decodes a noiseless block.
+
+A curve file has the columns ebn0_db, blocks, bit_errors and bits. The
+comparison fails when the gap exceeds 0.25 dB in either direction, or when a
+curve has no point at or above 1e-4 followed by a point with errors below
+it. Points without errors are not used for the crossing, so the grid must be
+fine enough to place a measured point below 1e-4. The RTL curve from the
+top-level testbench is compared the same way, with its file in place of the
+fixed-point model's. It has not been run yet.
