@@ -183,8 +183,8 @@ Locked
     start. A match resets the miss count.
 
 The block at the position where the framer locks is the first one framed,
-with two exceptions. It is not framed when it would start before the last bit
-of the previous framed block, because framed blocks never overlap (this
+with two exceptions. It is not framed when it would start at or before the
+last bit of the previous framed block, because framed blocks never overlap (this
 happens when the framer relocks while a lock-lost block is still arriving).
 It is not framed when the word holding its marker's last bit was accepted
 more than FRM_SPLIT_MAX (4) cycles after the word holding its first bit,
@@ -221,7 +221,10 @@ where R is the cycle of that block's word 0 on rx_out:
   at that point, or failing that the first match found afterwards.
 
 So a wrong phase is left for the next phase in stream order, and an all-zero
-payload reaches the true phase after at most three drops.
+payload reaches the true phase after at most three drops. The chapter "Framer
+and conditioner", section "Cases the interface leaves open", settles which
+block a drop flags, a drop that relocks at once, and lock changes in the
+three words before a drop.
 
 Settings
 ~~~~~~~~

@@ -1,0 +1,208 @@
+Framer and conditioner
+======================
+
+The framer (``imt_rx_framer``) finds the alignment word in the sign bits of
+the receive stream, tracks lock and marks the framed blocks on a copy of the
+stream that it delays by a fixed 8 cycles. The conditioner (``imt_llr_cond``)
+turns each LLR of that stream into a sign and a 4-bit magnitude, sums the
+magnitudes of each framed block and looks up the next block's clip bound and
+beta scale. The rules that you see at the ports are given in the chapter
+"Interface specification", section "Receive path". This chapter describes how
+the two units meet them.
+
+Framer structure
+----------------
+
+.. code-block:: text
+
+    rx_in --> input stage --> distance search (2 stages) --> decision stage
+                  |                                              | block marks
+                  +----------> delay line, stages 1 to 8 <--------+--> frm_*
+
+Every accepted word moves down a plain shift register of 8 stages, valid bit
+included, so the latency is 8 cycles whatever the valid gaps. The delay line
+carries no decision. Block marks (``sob``, ``eob``, lanes, flags and epoch)
+are written into it from stage 4 on, at the word that holds the marked bit.
+
+The search looks at a window of 223 sign bits: the last 63 lanes of the
+previous accepted word and the 160 lanes of the current one. Window offset j
+is stream position 160m - 63 + j of word m, so the 160 offsets are exactly
+the positions whose last bit lies in the current word. The first word after
+the receive reset has no previous word, and its offsets below 63 are masked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - input
+     - Word accepted at the edge that ends cycle t
+   * - t + 1
+     - 1
+     - Window, XOR with ALIGN, two 32-bit distance counts per offset
+   * - t + 2
+     - 2
+     - Sum of the two counts against THRESHOLD, 160 match bits
+   * - t + 3
+     - 3
+     - State update, block marks into the delay line
+   * - t + 4
+     - 4
+     - ``rx_lock``, ``ev_lock_acq`` and ``ev_lock_lost`` for the word of cycle t
+   * - t + 8
+     - 8
+     - The word on ``frm_*``
+
+Register values are read in cycle t + 1, which is the first cycle in which a
+write that completed in cycle t shows on ``cfg_*``. A ``cfg_framer_write``
+pulse that finds no word in stage 1 is held for the next accepted word.
+
+Decision stage
+--------------
+
+The state machine takes one word per cycle. It holds one tracked position as
+a count of accepted words and a window offset, and every accepted word counts
+it down. A block is 102 words and 64 lanes long, so the position 16,384 on
+from offset j is offset j + 64 after 101 further words, or offset j - 96
+after 102 when j is 96 or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Tracked position
+     - Work in a word
+   * - Hunt
+     - A lower bound, or none
+     - First match above the bound becomes the candidate
+   * - Verify
+     - The expected marker
+     - Match raises the count, miss returns to hunt above it
+   * - Locked
+     - The next block's marker
+     - Marks the block start, checks the marker, counts misses
+
+Two search trees run beside the state machine on the match bits of the
+word: one above the tracked offset and one over the whole word. Each gives
+the first and the second match, and the state machine only selects among
+them, so the hunt that follows a miss in the same word costs no extra stage.
+
+A block start lies in the marker's word or, for offsets below 63, in the
+previous accepted word. In the locked state the start is marked when that
+word passes stage 3. The first block of a lock is only known at its marker
+word, so its start is written back into the delay line at stage 4 + a, where
+a is the number of cycles between the two words. With a at most
+FRM_SPLIT_MAX (4) the word is still inside the framer.
+
+A second tracker follows the end of the framed block that is arriving. It
+marks ``eob`` with the block's flags and keeps the lane of the last end for
+one more word. A block is framed only when its start lies after that end.
+
+While locked, the framer keeps the first match after the current block start
+as a shadow candidate with its own expected position. It is recorded one
+cycle after its word to keep the search trees off the decision path, and the
+next decision merges it first. A quality drop turns the shadow into the
+candidate, or hunts above the block start when there is none.
+
+Quality feedback
+----------------
+
+``fb_valid`` in cycle R is registered and counted in cycle R + 1 against the
+lock and epoch of the state machine. The count reaching FAIL_LIMIT lowers
+``rx_lock`` and pulses ``ev_lock_lost`` in cycle R + 2. The drop then travels
+down three stages and reaches the state machine in cycle R + 4, ahead of the
+word of cycle R + 1, so it falls between the words of cycles R and R + 1. Any
+lock acquisition or loss in between cancels it, and a miss that ends the same
+lock while the drop is in flight is not counted twice.
+
+Cases the interface leaves open
+-------------------------------
+
+The framer behaves as follows where the chapter "Interface specification"
+does not decide.
+
+* A block is never framed when its start is at or before the last bit of the
+  previous framed block, including the case where the two are the same bit.
+* While locked, positions other than the marker are evaluated with the
+  current ALIGN and THRESHOLD values. They only feed the shadow candidate.
+* A quality drop flags the framed block whose first word has been accepted
+  and whose last word has not. When the last accepted word ends a block
+  exactly, no block is flagged and the hunt starts above that block's start.
+* A quality drop with LOCK_COUNT at 1 and a shadow candidate locks again at
+  once. ``rx_lock`` then falls in cycle R + 2 and rises in cycle R + 5, with
+  ``ev_lock_acq`` in cycle R + 5. The candidate lies inside the arriving
+  block, so its own block is never framed.
+* The quality count uses the lock state of the words accepted up to cycle
+  R - 3. A lock change in the words of cycles R - 2 to R can therefore move
+  the fall of ``rx_lock`` by up to two cycles.
+* The fail limit in use is the one loaded at the last marker check.
+
+Conditioner pipeline
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - S
+     - input
+     - ``frm_*`` word. In a ``frm_sob`` word GAIN, FLOOR, ERASE_LIMIT and
+       the mean table are sampled, and the lanes from ``frm_sob_lane`` on use
+       the new gain
+   * - S + 1
+     - 1
+     - Sign and magnitude per lane, erased lanes set to 0
+   * - S + 2
+     - 2
+     - Sums of magnitudes and erased lanes per 20-lane group, split between
+       the block that ends in the word and the block that starts in it
+   * - S + 3
+     - 3
+     - ``cnd_*`` word, block totals, mean, low-confidence flag and table entry
+       with ``cnd_eob``
+
+The settings sampled in cycle S take effect at stage 3 of the same word, after
+the block that ends in that word has been closed with its own settings. The
+clip bound and beta scale come from the table of the block's own start, at the
+entry that the previous block's mean selected. After the receive reset that
+entry is 15. Lanes outside a framed block carry the last sampled gain and are
+not counted.
+
+Verification
+------------
+
+Both units have a testbench of their own with a reference model written from
+the chapters "Interface specification" and "Decoding algorithm". The models
+work on stream positions and blocks, not on the pipeline, and compare every
+output cycle by cycle. Bound checkers carry the assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - framer
+     - Stream phases that put the marker at all 160 offsets, LOCK_COUNT 1
+       at every seventh phase with valid gaps, split markers with 0 to 6
+       idle cycles, a marker copy in the payload, markers at distance 7 to
+       10, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
+       ALIGN written while hunting, reset in mid-block, and all-zero blocks
+       started at each of the 128 rows with feedback at 120 release delays
+   * - cond
+     - The code -16, gains 0 to 3, erasures on every group and across block
+       ends, block means on each table boundary and one below, erased counts
+       at and over the limit, settings changed on random cycles, reset in
+       mid-block
+   * - framer checker
+     - Marks on valid words, starts and ends in turn, 16,384 positions per
+       block, starts at least 102 cycles apart, one-hot late-start and record
+       selects, nonzero counts, drops only while locked
+   * - cond checker
+     - Erased lanes at 0, sign kept, one owner per lane, block sums in range
+
+Both units were synthesized alone at the slow corner with the unit
+constraints and met the 2.5 ns clock. They have not been laid out.

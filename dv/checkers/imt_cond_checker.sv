@@ -1,0 +1,85 @@
+// Conditioner assertions
+
+module imt_cond_checker (
+  input logic         clk,
+  input logic         rst_n,
+  input logic         frm_valid,
+  input logic [799:0] frm_llr,
+  input logic         cnd_valid_c1,
+  input logic [159:0] cnd_sign_c1,
+  input logic [639:0] cnd_mag_c1,
+  input logic [7:0]   cnd_erase_c1,
+  input logic         cnd_open_q,
+  input logic         cnd_sob_c1,
+  input logic [7:0]   cnd_sob_lane_c1,
+  input logic         cnd_eob_c1,
+  input logic [7:0]   cnd_eob_lane_c1,
+  input logic         cnd_eob_c2,
+  input logic [17:0]  block_sum,
+  input logic [14:0]  block_erased,
+  input logic         cnd_eob,
+  input logic         cnd_sob
+);
+
+  localparam int LANES = 160;
+  localparam int MAX_SUM = 15 * 16384;
+  localparam int MAX_ERASED = 16384;
+
+  logic [159:0] frm_sign;
+  logic         erased_nonzero;
+
+  always_comb begin
+    erased_nonzero = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      frm_sign[i] = frm_llr[i*5+4];
+      if (cnd_erase_c1[i/20] && cnd_mag_c1[i*4 +: 4] != 4'd0) erased_nonzero = 1'b1;
+    end
+  end
+
+  // Erased lanes carry magnitude zero
+  a_erased_zero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_valid_c1 |-> !erased_nonzero);
+
+  // The conditioned sign is the raw input sign
+  a_sign_kept: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_valid_c1 |-> cnd_sign_c1 == $past(frm_sign));
+
+  // A lane belongs to the ending block or the starting block, never both
+  a_lane_owner_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !(cnd_open_q && cnd_sob_c1 && (!cnd_eob_c1 || cnd_eob_lane_c1 >= cnd_sob_lane_c1)));
+
+  // Block starts and ends alternate
+  a_sob_when_closed: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_sob_c1 |-> (!cnd_open_q || cnd_eob_c1));
+  a_eob_when_open: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_eob_c1 |-> cnd_open_q);
+
+  // Block totals stay inside their symmetric ranges
+  a_sum_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_eob_c2 |-> (block_sum <= MAX_SUM && block_erased <= MAX_ERASED));
+
+  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) cnd_sob && cnd_eob);
+  c_valid_in: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_valid);
+
+endmodule
+
+bind imt_llr_cond imt_cond_checker u_cond_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .frm_valid       (frm_valid),
+  .frm_llr         (frm_llr),
+  .cnd_valid_c1    (cnd_valid_c1),
+  .cnd_sign_c1     (cnd_sign_c1),
+  .cnd_mag_c1      (cnd_mag_c1),
+  .cnd_erase_c1    (cnd_erase_c1),
+  .cnd_open_q      (cnd_open_q),
+  .cnd_sob_c1      (cnd_sob_c1),
+  .cnd_sob_lane_c1 (cnd_sob_lane_c1),
+  .cnd_eob_c1      (cnd_eob_c1),
+  .cnd_eob_lane_c1 (cnd_eob_lane_c1),
+  .cnd_eob_c2      (cnd_eob_c2),
+  .block_sum       (block_sum),
+  .block_erased    (block_erased),
+  .cnd_eob         (cnd_eob),
+  .cnd_sob         (cnd_sob)
+);

@@ -1,0 +1,123 @@
+// Framer assertions
+
+module imt_framer_checker (
+  input logic         clk,
+  input logic         rst_n,
+  input logic         frm_valid,
+  input logic         frm_sob,
+  input logic [7:0]   frm_sob_lane,
+  input logic         frm_eob,
+  input logic [7:0]   frm_eob_lane,
+  input logic [3:0]   cfg_lock_count,
+  input logic [3:0]   cfg_unlock_count,
+  input logic [3:0]   frm_lock_cnt_s3,
+  input logic [3:0]   frm_unlock_cnt_s3,
+  input logic         mark_sob,
+  input logic [4:0]   mark_sob_sel,
+  input logic         record_en,
+  input logic [3:0]   record_sel,
+  input logic         qd_drop_s3,
+  input logic [1:0]   frm_state_q,
+  input logic         rx_lock
+);
+
+  localparam int LANES = 160;
+  localparam int BLOCK_BITS = 16384;
+  localparam int MIN_GAP = 102;
+
+  // Track the framed block on the output
+  logic        open_q;
+  int unsigned lanes_q;
+  int unsigned since_sob_q;
+  bit          seen_sob_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= 1'b0;
+      lanes_q     <= 0;
+      since_sob_q <= 0;
+      seen_sob_q  <= 1'b0;
+    end else begin
+      since_sob_q <= frm_sob ? 1 : since_sob_q + 1;
+      if (frm_sob) seen_sob_q <= 1'b1;
+      if (frm_valid) begin
+        if (frm_sob) begin
+          open_q  <= 1'b1;
+          lanes_q <= LANES - frm_sob_lane;
+        end else if (frm_eob) begin
+          open_q  <= 1'b0;
+        end else if (open_q) begin
+          lanes_q <= lanes_q + LANES;
+        end
+      end
+    end
+  end
+
+  // Marks only on accepted words, with lanes in range
+  a_marks_valid: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (frm_sob || frm_eob) |-> frm_valid);
+  a_lane_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (frm_sob |-> frm_sob_lane < LANES) and (frm_eob |-> frm_eob_lane < LANES));
+
+  // Blocks start and end in turn
+  a_eob_needs_sob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    frm_eob |-> open_q);
+  a_sob_after_eob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    frm_sob |-> (!open_q || (frm_eob && frm_eob_lane < frm_sob_lane)));
+
+  // Exactly one block of positions from sob to eob
+  a_block_length: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    frm_eob |-> lanes_q + frm_eob_lane + 1 == BLOCK_BITS);
+
+  // Framed blocks at least 102 cycles apart
+  a_block_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    (frm_sob && seen_sob_q) |-> since_sob_q >= MIN_GAP);
+
+  // One delay-line stage takes a late block start
+  a_sob_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    $onehot0(mark_sob_sel) && (mark_sob_sel != 5'd0 || !mark_sob));
+
+  // One source feeds the shadow record
+  a_record_select_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(record_sel) && (!record_en || record_sel != 4'd0));
+
+  // A drop reaches the word pipeline only while locked
+  a_drop_locked: assert property (@(posedge clk) disable iff (!rst_n)
+    qd_drop_s3 |-> frm_state_q == 2'd2);
+
+  // Counts are never zero
+  a_counts_nonzero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cfg_lock_count != 4'd0 && cfg_unlock_count != 4'd0
+    && frm_lock_cnt_s3 != 4'd0 && frm_unlock_cnt_s3 != 4'd0);
+
+  // State encoding stays legal
+  a_state_legal: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    frm_state_q != 2'd3);
+
+  c_block_framed: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_eob);
+  c_late_sob: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) mark_sob && mark_sob_sel[4]);
+  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_sob && frm_eob);
+  c_lock: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(rx_lock));
+
+endmodule
+
+bind imt_rx_framer imt_framer_checker u_framer_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .frm_valid         (frm_valid),
+  .frm_sob           (frm_sob),
+  .frm_sob_lane      (frm_sob_lane),
+  .frm_eob           (frm_eob),
+  .frm_eob_lane      (frm_eob_lane),
+  .cfg_lock_count    (cfg_lock_count),
+  .cfg_unlock_count  (cfg_unlock_count),
+  .frm_lock_cnt_s3   (frm_lock_cnt_s3),
+  .frm_unlock_cnt_s3 (frm_unlock_cnt_s3),
+  .mark_sob          (mark_sob),
+  .mark_sob_sel      (mark_sob_sel),
+  .record_en         (record_en),
+  .record_sel        (record_sel),
+  .qd_drop_s3        (qd_drop_s3),
+  .frm_state_q       (frm_state_q),
+  .rx_lock           (rx_lock)
+);

@@ -1,0 +1,448 @@
+// Conditioner unit testbench
+
+module tb_cond;
+
+  localparam int LANES = 160;
+  localparam int BLOCK = 16384;
+  localparam int DELAY = 3;
+  localparam longint WATCHDOG = 1_000_000;
+
+  logic         clk = 1'b0;
+  logic         rst_n;
+  logic         frm_valid;
+  logic [799:0] frm_llr;
+  logic [7:0]   frm_erase;
+  logic         frm_sob;
+  logic [7:0]   frm_sob_lane;
+  logic         frm_eob;
+  logic [7:0]   frm_eob_lane;
+  logic         frm_lock_lost;
+  logic         frm_marker_miss;
+  logic [2:0]   frm_epoch;
+  logic [4:0]   cfg_gain;
+  logic [3:0]   cfg_floor;
+  logic [14:0]  cfg_erase_limit;
+  logic [159:0] cfg_mean_table;
+  logic         cnd_valid;
+  logic [159:0] cnd_c_sign;
+  logic [639:0] cnd_c_mag;
+  logic         cnd_sob;
+  logic [7:0]   cnd_sob_lane;
+  logic         cnd_eob;
+  logic [7:0]   cnd_eob_lane;
+  logic         cnd_blk_low_conf;
+  logic [4:0]   cnd_blk_clip;
+  logic [4:0]   cnd_blk_scale;
+  logic         cnd_blk_lock_lost;
+  logic         cnd_blk_marker_miss;
+  logic [2:0]   cnd_blk_epoch;
+
+  imt_llr_cond dut (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .frm_valid           (frm_valid),
+    .frm_llr             (frm_llr),
+    .frm_erase           (frm_erase),
+    .frm_sob             (frm_sob),
+    .frm_sob_lane        (frm_sob_lane),
+    .frm_eob             (frm_eob),
+    .frm_eob_lane        (frm_eob_lane),
+    .frm_lock_lost       (frm_lock_lost),
+    .frm_marker_miss     (frm_marker_miss),
+    .frm_epoch           (frm_epoch),
+    .cfg_gain            (cfg_gain),
+    .cfg_floor           (cfg_floor),
+    .cfg_erase_limit     (cfg_erase_limit),
+    .cfg_mean_table      (cfg_mean_table),
+    .cnd_valid           (cnd_valid),
+    .cnd_c_sign          (cnd_c_sign),
+    .cnd_c_mag           (cnd_c_mag),
+    .cnd_sob             (cnd_sob),
+    .cnd_sob_lane        (cnd_sob_lane),
+    .cnd_eob             (cnd_eob),
+    .cnd_eob_lane        (cnd_eob_lane),
+    .cnd_blk_low_conf    (cnd_blk_low_conf),
+    .cnd_blk_clip        (cnd_blk_clip),
+    .cnd_blk_scale       (cnd_blk_scale),
+    .cnd_blk_lock_lost   (cnd_blk_lock_lost),
+    .cnd_blk_marker_miss (cnd_blk_marker_miss),
+    .cnd_blk_epoch       (cnd_blk_epoch)
+  );
+
+  always #1 clk = ~clk;
+
+  // Expected output of one cycle
+  typedef struct {
+    bit         valid;
+    bit [159:0] sign;
+    bit [639:0] mag;
+    bit [159:0] check_mag;
+    bit         sob;
+    int         sob_lane;
+    bit         eob;
+    int         eob_lane;
+    bit         low_conf;
+    int         clip;
+    int         scale;
+    bit         lost;
+    bit         miss;
+    int         epoch;
+  } expect_t;
+
+  expect_t expected[longint];
+  longint  cycle = 0;
+  int      errors = 0;
+  int      blocks_checked = 0;
+  int      low_conf_seen = 0;
+  int      words_checked = 0;
+
+  // Model state
+  bit          m_open;
+  int          m_gain;
+  int          m_floor;
+  int          m_limit;
+  bit [159:0]  m_table;
+  int          m_prev_mean;
+  longint      m_sum;
+  longint      m_erased;
+
+  // Stimulus controls
+  int          llr_mode;
+  int          erase_pct;
+  int          gap_pct;
+  int          cfg_change_pct;
+  int          force_magnitude;
+  int          low_lane_budget;
+  bit          erase_all;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Conditioning of one LLR as the decoding algorithm defines it
+  function automatic int condition(logic [4:0] llr, int gain, bit erased);
+    int value = $signed(llr);
+    int magnitude;
+    if (value < -15) value = -15;
+    magnitude = value < 0 ? -value : value;
+    magnitude = (magnitude * gain + 4) >> 3;
+    if (magnitude > 15) magnitude = 15;
+    if (erased) magnitude = 0;
+    return magnitude;
+  endfunction
+
+  function automatic logic [4:0] pick_llr();
+    case (llr_mode)
+      1: return 5'b10000;
+      2: return 5'($urandom_range(0, 6)) ^ ($urandom_range(0, 1) ? 5'b11111 : 5'b00000);
+      3: return force_magnitude[4:0];
+      default: return $urandom_range(0, 3) == 0 ? 5'b10000 : 5'($urandom);
+    endcase
+  endfunction
+
+  // Present one word and predict the output three cycles later
+  function automatic void present(bit valid, bit sob, int sob_lane, bit eob, int eob_lane,
+                                  bit lost, bit miss, int epoch);
+    expect_t e;
+    longint sum_end = 0;
+    longint erased_end = 0;
+    longint sum_start = 0;
+    longint erased_start = 0;
+    int gain_start = cfg_gain;
+
+    frm_valid = valid;
+    frm_sob = sob;
+    frm_sob_lane = sob ? sob_lane : $urandom_range(0, 159);
+    frm_eob = eob;
+    frm_eob_lane = eob ? eob_lane : $urandom_range(0, 159);
+    frm_lock_lost = lost;
+    frm_marker_miss = miss;
+    frm_epoch = epoch;
+    frm_erase = ($urandom_range(0, 99) < erase_pct) ? 8'($urandom) : 8'h00;
+    if (erase_all) frm_erase = 8'hFF;
+    for (int i = 0; i < LANES; i++) frm_llr[i*5 +: 5] = pick_llr();
+    if (llr_mode == 3 && low_lane_budget > 0 && valid) begin
+      frm_llr[159*5 +: 5] = 5'(force_magnitude - 1);
+      low_lane_budget--;
+    end
+
+    e = '{default: 0};
+    e.valid = valid;
+    if (!valid) begin
+      expected[cycle + DELAY] = e;
+      return;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      bit in_end = m_open && (!eob || i <= eob_lane);
+      bit in_start = sob && i >= sob_lane;
+      bit erased = frm_erase[i / 20];
+      int g = in_start ? gain_start : m_gain;
+      int cm = condition(frm_llr[i*5 +: 5], g, erased);
+      e.sign[i] = frm_llr[i*5 + 4];
+      e.mag[i*4 +: 4] = cm;
+      e.check_mag[i] = in_end || in_start;
+      if (in_end) begin
+        sum_end += cm;
+        erased_end += erased;
+      end
+      if (in_start) begin
+        sum_start += cm;
+        erased_start += erased;
+      end
+    end
+    e.sob = sob;
+    e.sob_lane = sob ? sob_lane : 0;
+    e.eob = eob;
+    e.eob_lane = eob ? eob_lane : 0;
+    if (eob) begin
+      longint total = m_sum + sum_end;
+      longint erased_total = m_erased + erased_end;
+      int mean = total >> 14;
+      e.low_conf = mean < m_floor || erased_total > m_limit;
+      e.clip = m_table[m_prev_mean*10 +: 5];
+      e.scale = m_table[m_prev_mean*10 + 5 +: 5];
+      e.lost = lost;
+      e.miss = miss;
+      e.epoch = epoch;
+      m_prev_mean = mean;
+      m_open = 0;
+    end else if (m_open) begin
+      m_sum += sum_end;
+      m_erased += erased_end;
+    end
+    if (sob) begin
+      m_open = 1;
+      m_sum = sum_start;
+      m_erased = erased_start;
+      m_gain = cfg_gain;
+      m_floor = cfg_floor;
+      m_limit = cfg_erase_limit;
+      m_table = cfg_mean_table;
+    end
+    expected[cycle + DELAY] = e;
+  endfunction
+
+  function automatic void check_cycle();
+    expect_t e;
+    if (!expected.exists(cycle)) begin
+      if (cnd_valid !== 1'b0 || cnd_sob !== 1'b0 || cnd_eob !== 1'b0) fail("output active without an input word");
+      return;
+    end
+    e = expected[cycle];
+    expected.delete(cycle);
+    if (cnd_valid !== e.valid) begin
+      fail($sformatf("cnd_valid %b, model %b", cnd_valid, e.valid));
+      return;
+    end
+    if (cnd_sob !== e.sob || cnd_eob !== e.eob) fail("block marks differ");
+    if (!e.valid) return;
+    words_checked++;
+    if (cnd_c_sign !== e.sign) fail("sign differs from the input sign");
+    for (int i = 0; i < LANES; i++) begin
+      if (e.check_mag[i] && cnd_c_mag[i*4 +: 4] !== 4'(e.mag[i*4 +: 4]))
+        fail($sformatf("lane %0d magnitude %0d, model %0d", i, cnd_c_mag[i*4 +: 4], e.mag[i*4 +: 4]));
+    end
+    if (e.sob && cnd_sob_lane !== 8'(e.sob_lane)) fail("sob lane differs");
+    if (e.eob) begin
+      blocks_checked++;
+      low_conf_seen += e.low_conf;
+      if (cnd_eob_lane !== 8'(e.eob_lane)) fail("eob lane differs");
+      if (cnd_blk_low_conf !== e.low_conf || cnd_blk_clip !== 5'(e.clip) || cnd_blk_scale !== 5'(e.scale)
+          || cnd_blk_lock_lost !== e.lost || cnd_blk_marker_miss !== e.miss || cnd_blk_epoch !== 3'(e.epoch))
+        fail($sformatf("block fields low %b clip %0d scale %0d lost %b miss %b epoch %0d, model %b %0d %0d %b %b %0d",
+                       cnd_blk_low_conf, cnd_blk_clip, cnd_blk_scale, cnd_blk_lock_lost, cnd_blk_marker_miss,
+                       cnd_blk_epoch, e.low_conf, e.clip, e.scale, e.lost, e.miss, e.epoch));
+    end
+  endfunction
+
+  // Settings change on random cycles, so the block-start sample is exercised
+  function automatic void random_settings();
+    if ($urandom_range(0, 99) >= cfg_change_pct) return;
+    case ($urandom_range(0, 3))
+      0: cfg_gain = $urandom;
+      1: cfg_floor = $urandom;
+      2: cfg_erase_limit = $urandom_range(0, 3) == 0 ? 15'($urandom_range(0, 16384)) : 15'($urandom);
+      default: cfg_mean_table[$urandom_range(0, 15)*10 +: 10] = $urandom;
+    endcase
+  endfunction
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    check_cycle();
+  endtask
+
+  task automatic start_run(string name);
+    $display("[%0t] run: %s", $time, name);
+    rst_n = 1'b0;
+    frm_valid = 1'b0;
+    frm_sob = 1'b0;
+    frm_eob = 1'b0;
+    expected.delete();
+    repeat (3) step();
+    // The first word comes in the first cycle after the reset ends
+    rst_n = 1'b1;
+    m_open = 0;
+    m_gain = 8;
+    m_prev_mean = 15;
+    m_sum = 0;
+    m_erased = 0;
+  endtask
+
+  // Send blocks of 16,384 lanes separated by a number of unframed lanes
+  task automatic send_blocks(int count, int first_gap, int max_gap);
+    longint pos = 0;
+    longint next_start = first_gap;
+    longint block_end = -1;
+    int epoch = $urandom_range(0, 7);
+    bit lost = 0;
+    bit miss = 0;
+    int sent = 0;
+    while (sent < count || m_open) begin
+      longint lo = pos;
+      longint hi = pos + LANES - 1;
+      bit sob = 0;
+      bit eob = 0;
+      int sob_lane = 0;
+      int eob_lane = 0;
+      random_settings();
+      if ($urandom_range(0, 99) < gap_pct) begin
+        present(0, 0, 0, 0, 0, 0, 0, 0);
+        step();
+        continue;
+      end
+      if (block_end >= lo && block_end <= hi) begin
+        eob = 1;
+        eob_lane = block_end - lo;
+      end
+      if (sent < count && next_start >= lo && next_start <= hi) begin
+        sob = 1;
+        sob_lane = next_start - lo;
+        block_end = next_start + BLOCK - 1;
+        next_start = block_end + 1 + $urandom_range(0, max_gap);
+        sent++;
+      end
+      present(1, sob, sob_lane, eob, eob_lane, lost, miss, epoch);
+      if (eob) begin
+        lost = $urandom_range(0, 1);
+        miss = $urandom_range(0, 1);
+        epoch = $urandom_range(0, 7);
+      end
+      step();
+      pos += LANES;
+    end
+    present(0, 0, 0, 0, 0, 0, 0, 0);
+    repeat (DELAY + 2) step();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    frm_valid = 1'b0;
+    frm_llr = '0;
+    frm_erase = '0;
+    frm_sob = 1'b0;
+    frm_sob_lane = '0;
+    frm_eob = 1'b0;
+    frm_eob_lane = '0;
+    frm_lock_lost = 1'b0;
+    frm_marker_miss = 1'b0;
+    frm_epoch = '0;
+    cfg_gain = 5'd8;
+    cfg_floor = 4'd1;
+    cfg_erase_limit = 15'd2048;
+    for (int i = 0; i < 16; i++) cfg_mean_table[i*10 +: 10] = {5'd16, 5'(i < 12 ? 8 + 2 * i : 31)};
+    llr_mode = 0;
+    erase_pct = 5;
+    gap_pct = 0;
+    cfg_change_pct = 0;
+    low_lane_budget = 0;
+    erase_all = 0;
+
+    // Most negative code, default settings, first block uses entry 15
+    start_run("most negative code, back-to-back blocks");
+    llr_mode = 1;
+    send_blocks(3, 40, 0);
+
+    // Reset in the middle of a block, words still arriving
+    start_run("reset in mid-block");
+    llr_mode = 0;
+    fork
+      send_blocks(2, 5, 0);
+      begin
+        repeat (150) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    start_run("random codes, valid gaps, erasures, settings changing every few cycles");
+    llr_mode = 0;
+    erase_pct = 30;
+    gap_pct = 15;
+    cfg_change_pct = 20;
+    send_blocks(12, 7, 400);
+
+    start_run("small codes with gains that round to zero");
+    llr_mode = 2;
+    erase_pct = 10;
+    gap_pct = 5;
+    cfg_change_pct = 0;
+    for (int gain = 0; gain < 4; gain++) begin
+      cfg_gain = gain;
+      send_blocks(2, 0, 200);
+    end
+
+    start_run("erase flags on every group, blocks meeting inside a word");
+    llr_mode = 0;
+    erase_pct = 60;
+    gap_pct = 0;
+    cfg_gain = 8;
+    cfg_erase_limit = 15'd5000;
+    send_blocks(10, 131, 3);
+
+    // Block mean exactly on each table boundary and one below it
+    start_run("block mean at the table boundaries");
+    llr_mode = 3;
+    erase_pct = 0;
+    gap_pct = 5;
+    cfg_gain = 8;
+    cfg_erase_limit = 15'd16384;
+    for (int magnitude = 1; magnitude <= 15; magnitude++) begin
+      force_magnitude = magnitude;
+      cfg_floor = magnitude;
+      low_lane_budget = 0;
+      send_blocks(1, 17, 0);
+      low_lane_budget = 1;
+      send_blocks(1, 17, 0);
+    end
+
+    // Erased count at the limit and one over it
+    start_run("erased positions against the limit");
+    llr_mode = 0;
+    erase_pct = 100;
+    cfg_floor = 0;
+    for (int limit = 0; limit < 4; limit++) begin
+      cfg_erase_limit = $urandom_range(1, 16384);
+      send_blocks(2, 59, 50);
+    end
+    erase_all = 1;
+    cfg_erase_limit = 15'd16384;
+    send_blocks(1, 3, 0);
+    cfg_erase_limit = 15'd16383;
+    send_blocks(1, 3, 0);
+
+    $display("checked %0d words, %0d blocks, %0d low-confidence", words_checked, blocks_checked, low_conf_seen);
+    if (errors == 0 && blocks_checked > 0 && low_conf_seen > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(2 * WATCHDOG);
+    $error("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

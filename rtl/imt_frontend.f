@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/imt_rx_framer_search.v
+rtl/imt_rx_framer_pick.v
+rtl/imt_rx_framer.v
+rtl/imt_llr_cond.v
