@@ -1,0 +1,2 @@
+-f rtl/imt_siso_lane.f
+rtl/imt_siso.v
