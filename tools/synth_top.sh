@@ -27,7 +27,8 @@ fail() {
 }
 
 mkdir -p "$out_dir"
-rm -f "$out_dir"/{run.tcl,run.log,run.json,netlist.v,summary.txt,results.rpt,estimate.rpt,paths.rpt,endpoints.rpt,cells.rpt}
+rm -f "$out_dir"/{run.tcl,run.log,run.json,netlist.v,summary.txt,results.rpt,estimate.rpt,paths.rpt,endpoints.rpt,cells.rpt,sources.f,libs.txt}
+rm -rf "$out_dir/stages"
 
 # Flatten the file list
 # The behavioural SRAM model is left out so that the macro stays a Liberty cell.
@@ -64,6 +65,13 @@ for lib in "${libs[@]}"; do
 done
 [ -f "$sdc" ] || fail "constraints $sdc not found"
 
+# Record the inputs for the equivalence check
+{
+  for dir in "${include_dirs[@]}"; do echo "+incdir+$dir"; done
+  printf '%s\n' "${sources[@]}"
+} > "$out_dir/sources.f"
+printf '%s\n' "${libs[@]}" > "$out_dir/libs.txt"
+
 # Write the synthesis script
 # The memory limit is raised to 8,192 bits because the working-block banks are
 # register arrays by design (16 entries of up to 384 bits). Arrays past 4,096
@@ -81,7 +89,11 @@ done
   echo "set_design_rules -same_polarity"
   echo "link_design $top"
   echo "read_sdc $sdc"
-  echo "synthesize"
+  if [ -n "${SYNTH_STAGES:-}" ]; then
+    echo "synthesize -stages $out_dir/stages"
+  else
+    echo "synthesize"
+  fi
   echo "write_netlist $out_dir/netlist.v"
   for section in results estimate paths endpoints cells; do
     echo "puts \"@@section $section\""
@@ -131,8 +143,13 @@ area=$(field area) || fail "no area in the results"
 wns=$(field "worst slack") || fail "no worst slack in the results"
 tns=$(field "total negative slack") || fail "no total negative slack in the results"
 cpu=$(awk '$1 == "cpu" { print $2 }' "$out_dir/results.rpt")
-est=$(awk '/^Path from .*slack/ { print $NF; exit }' "$out_dir/estimate.rpt")
-[ -n "$est" ] || fail "no path in the layout estimate"
+peak=$(awk '$1 == "peak" && $2 == "memory" { print $3 }' "$out_dir/results.rpt")
+[ -n "$peak" ] || fail "no peak memory in the results"
+# Take the layout estimate from FLOW-040, because report_estimate lists paths
+# by kind and its first path is not always the worst one
+est=$(sed -nE 's/.*FLOW-040\].*clock of [0-9.]+ ps is (met with ([0-9.]+) ps to spare|missed by ([0-9.]+) ps).*/\2 -\3/p' \
+  "$out_dir/run.log" | tail -1 | awk '{ print ($1 == "-" ? $2 : $1) }')
+[ -n "$est" ] || fail "no layout estimate (FLOW-040) in the log"
 macros=$(grep -c "^ *$macro " "$out_dir/netlist.v" || true)
 failing=$(grep -c '^Endpoint' "$out_dir/endpoints.rpt" || true)
 
@@ -149,6 +166,7 @@ failing=$(grep -c '^Endpoint' "$out_dir/endpoints.rpt" || true)
   echo "area_um2             $area"
   echo "runtime_s            $runtime"
   echo "cpu_s                $cpu"
+  echo "peak_memory_mb       $peak"
   echo "threads              $threads"
   echo "failing_endpoints    $failing"
 } > "$out_dir/summary.txt"

@@ -3,6 +3,5 @@
 SIM_RUN      := tools/sim.sh
 ELAB_CMD      = gatesyn lint --top imt_top --rules chip --no-latches \
                 --blackbox fakeram7_64x256 -f rtl/imt_top.f
-SYNTH_UNIT   := tools/synth_unit.sh
 SYNTH_TOP    := tools/synth_top.sh
 MUTANT_RUN   := tools/mutant_run.sh
