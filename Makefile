@@ -43,7 +43,10 @@ synth:
 	$(SYNTH_TOP)
 
 accuracy:
-	$(PYTHON) dv/py/imt_float_model.py --blocks 200 --csv $(BUILD_DIR)/accuracy/float.csv
+	@mkdir -p $(BUILD_DIR)/accuracy
+	$(PYTHON) dv/py/imt_float_model.py --csv $(BUILD_DIR)/accuracy/float.csv
+	$(PYTHON) dv/py/imt_fixed_model.py --csv $(BUILD_DIR)/accuracy/fixed.csv
+	$(PYTHON) dv/py/ber_compare.py $(BUILD_DIR)/accuracy/float.csv $(BUILD_DIR)/accuracy/fixed.csv
 
 clean:
 	rm -rf $(BUILD_DIR)
