@@ -1,0 +1,7 @@
+# Output unit
+
+UNIT_SOURCES = rtl/imt_out.v
+UNIT_FILE_LIST = rtl/imt_out_regs.f
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.60
