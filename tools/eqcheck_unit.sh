@@ -2,8 +2,6 @@
 # Equivalence of a synthesized unit
 #
 # Usage: tools/eqcheck_unit.sh UNIT FILE_LIST
-# Synthesizes UNIT with its inner stages, writes the RTL reference and proves
-# the netlist equal to it. Only exit 0 of the checker passes.
 
 set -euo pipefail
 
@@ -68,7 +66,8 @@ gatesyn ref "${ref_args[@]}" "${sources[@]}" > "$work/ref.log" 2>&1 ||
 [ -f "$work/in/ref.v.boxes" ] || : > "$work/in/ref.v.boxes"
 
 # Read the findings
-# An x in the reference must then match any value, so the job says so.
+# An x in the reference leaves synthesis free to pick any value there, so
+# such findings switch golden_x to dont_care.
 golden_x=free
 touch "$work/findings.txt"
 if grep -qE '^stop' "$work/findings.txt"; then
