@@ -1,0 +1,354 @@
+Implementation
+==============
+
+The design is synthesized whole at one clock of 400 MHz (2,500 ps) against
+the ASAP7 RVT slow-corner libraries (SS). Layout runs unit by unit, because the
+full design is far past what one layout run takes. The commands, their
+versions and the scripts behind ``make synth`` are described in
+``tools/README.rst``.
+
+Synthesis setup
+---------------
+
+You run ``make synth`` to synthesize ``imt_top`` from ``rtl/imt_top.f``. The
+behavioural model of the SRAM macro (``rtl/macros/fakeram7_64x256.v``) is left
+out, so every ``fakeram7_64x256`` instance stays a black box timed by the
+platform's Liberty model. The results go to ``build/synth/imt_top/`` and
+contain the netlist, the worst paths, the failing endpoints, the cell usage
+and a ``summary.txt`` with the figures of the table below. The run fails when
+synthesis fails, when a constraint does not apply or when a figure is missing
+from its report.
+
+A unit is synthesized alone with the same script, constraints and libraries,
+by naming the unit and its file list::
+
+    tools/synth_top.sh imt_siso_lane rtl/imt_siso_lane.f
+
+The settings that differ from the defaults are the following:
+
+* The cells that the platform excludes from layout (``*x1p*``, ``*xp*``,
+  ``SDF*`` and ``ICG*``) are excluded from synthesis too.
+* Registers keep their polarity, so that the netlist can be proved equal to the
+  RTL.
+* Memories of up to 8,192 bits are built from registers. The working-block
+  banks are register arrays by design (16 entries of up to 384 bits). Every
+  array past 4,096 bits that belongs in SRAM is mapped to macros by the RAM
+  wrapper before synthesis sees it.
+* Constants are driven by ``TIEHIx1`` and ``TIELOx1`` cells.
+
+Two slacks are reported. The worst slack and the TNS are timed with ideal
+clocks and wires estimated from fan-out, before any repair. The estimate
+column adds a layout estimate of wires, clock tree and port buffers. Neither
+replaces the timing after routing.
+
+Constraints
+-----------
+
+``syn/imt_top.sdc`` is the only constraint file. It fits ``imt_top`` and
+every unit alone, because it finds the clock and the data ports by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk``
+     - 2,500 ps, setup uncertainty 50 ps, hold uncertainty 20 ps
+   * - Input delay, every port but ``clk``
+     - 750 ps maximum, 50 ps minimum
+   * - Output delay, every output
+     - 750 ps maximum, -25 ps minimum
+   * - Input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - Output load
+     - 2 fF
+
+The port budget gives each side of a port 30% of the period and leaves the
+rest to the wire between two blocks. Inside a unit the same budget applies to
+ports that the full design drives straight from a register, so a unit run is
+pessimistic at its ports. Failing paths that start or end at a unit port are
+therefore judged in the full design.
+
+Timing exceptions
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - ``set_false_path -from`` the ports ``presetn``, ``rx_rst_n`` and
+       ``tx_rst_n``
+     - The three reset pins are asynchronous to ``clk``. Each pin reaches only
+       the first flop of its own two-flop synchronizer, which resolves
+       metastability. The synchronized resets leave the synchronizers as
+       register outputs and are timed as ordinary paths, including recovery at
+       every asynchronous reset pin.
+
+There is no other exception. In a unit run the reset input ``rst_n`` is a
+synchronized reset and is timed like any other input.
+
+Results
+-------
+
+The full design was synthesized with ``make synth`` on 8 threads, and every
+unit alone with ``tools/synth_top.sh UNIT LIST`` on 4 threads, all from the
+same RTL. The machine was running other jobs at a load of about 60 on 8 cores
+during these runs, so the runtimes are upper bounds. A negative slack is a
+failing path, and such paths are fixed in the RTL, never by relaxing the
+clock.
+
+.. list-table:: Full design (``make synth``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Worst slack
+     - -225.3 ps
+   * - TNS
+     - -8,728.8 ps over 91 endpoints
+   * - Layout estimate
+     - -91 ps
+   * - Cells
+     - 2,806,247
+   * - Flops
+     - 644,198
+   * - Macros
+     - 12 (``fakeram7_64x256``)
+   * - Area
+     - 425,852.6 um²
+   * - Runtime
+     - 880 s wall clock, 854 s CPU
+   * - Peak memory
+     - 7,277 MB
+
+The full design misses the clock. Every failing endpoint lies in
+``imt_llr_cond`` and is listed under failing paths below.
+
+.. list-table:: Units alone
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - TNS (ps)
+     - Estimate (ps)
+     - Cells
+     - Flops
+     - Area (um²)
+     - Runtime (s)
+     - Peak memory (MB)
+   * - imt_rx_framer
+     - -88.9
+     - -1,184.7
+     - 7
+     - 48,543
+     - 8,955
+     - 7,121.1
+     - 36
+     - 444
+   * - imt_llr_cond
+     - 181.4
+     - 0
+     - 290
+     - 20,417
+     - 3,116
+     - 2,668.8
+     - 10
+     - 182
+   * - imt_iter_ctl
+     - 145.6
+     - 0
+     - 12
+     - 19,398
+     - 1,821
+     - 2,558.6
+     - 21
+     - 170
+   * - imt_siso_lane
+     - 381.4
+     - 0
+     - 202
+     - 132,768
+     - 23,934
+     - 18,239.2
+     - 99
+     - 703
+   * - imt_blk_bank
+     - 126.6
+     - 0
+     - 8
+     - 47,633
+     - 13,312
+     - 7,032.6
+     - 16
+     - 209
+   * - imt_blk_ibuf
+     - 962.4
+     - 0
+     - 1,103
+     - 99 and 10 macros
+     - 16
+     - 15,187.0
+     - 3
+     - 99
+   * - imt_out
+     - 1,064.7
+     - 0
+     - 840
+     - 13,113
+     - 2,574
+     - 1,819.9
+     - 6
+     - 120
+   * - imt_tx
+     - 428.6
+     - 0
+     - 504
+     - 17,925
+     - 3,833
+     - 2,692.9
+     - 10
+     - 150
+   * - imt_regs
+     - 423.8
+     - 0
+     - 414
+     - 4,443
+     - 1,110
+     - 712.4
+     - 4
+     - 89
+
+The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
+``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
+an output port or a register, which carry the port budget on both sides.
+
+Failing paths
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start point
+     - End point
+     - Slack (ps)
+     - Logic depth
+   * - Full design
+     - ``u_llr_cond.cnd_open_q``, also ``cnd_eob_lane_c1``
+     - ``u_llr_cond.cnd_sum_end_c2``, 46 endpoints
+     - -225.3
+     - 46 cells
+   * - Full design
+     - ``u_llr_cond.cnd_sob_lane_c1``, also ``cnd_sob_c1``
+     - ``u_llr_cond.cnd_sum_start_c2``, 45 endpoints
+     - -167.6
+     - 56 cells
+   * - ``imt_rx_framer`` alone
+     - ``qd_drop_s3``
+     - ``dl_sob_lane`` stages 4 to 8 and ``frm_eob_cnt_q``, 26 endpoints
+     - -88.9
+     - 41 cells
+
+Every failing path runs from register to register inside one unit, so none of
+them comes from a port budget. They differ between runs because the same RTL
+is built differently alone and in the full design.
+
+The conditioner paths mask each lane with a comparison against the block-start
+or block-end lane and then add the 20 masked magnitudes of an erase group in
+one cycle. Alone, ``imt_llr_cond`` meets these endpoints with at least 854 ps
+to spare. In the full design the group sums are built as chains of full adders
+behind a mask that fans out to 160 lanes, and they miss by up to 225 ps. To fix
+them in the RTL, compute the lane masks one stage earlier from
+``frm_sob_lane``, ``frm_eob_lane`` and the next value of ``cnd_open_q``, and
+register them beside ``cnd_mag_c1``. The group sum then starts from
+registers, and writing it as a balanced tree of pairwise adds instead of a
+running sum keeps it shallow in every build. The latency does not change.
+
+The framer paths start at the quality-drop flag, which selects the tracked
+offset (``track_off``) in front of the 160-lane search of ``u_pick_bound``.
+The result then passes through the hunt, the lock decision and the block-end
+bookkeeping before it reaches the delay line. In the full design no framer
+endpoint fails. To fix the unit run, search twice, once from
+``frm_grid_off_q`` and once from ``shadow_off_in``, and select the results
+with ``take_shadow_early``, so that the late select moves from the head of
+the search to its tail.
+
+Equivalence
+-----------
+
+The synthesized netlist of a unit is proved equal to its RTL by the
+equivalence checker. You run the proof of one unit with::
+
+    tools/eqcheck_unit.sh imt_regs rtl/imt_out_regs.f
+
+The script synthesizes the unit as above and keeps the inner stages of
+synthesis as hints, writes a reference of the RTL from the same sources and
+libraries, and proves the netlist against it with ``clk`` as the only clock.
+Registers need not pair one to one, but every power-up state of the netlist
+must act like one of the RTL, and the netlist must agree with the RTL
+whatever value an unknown in the RTL takes. The run passes only when the
+checker exits with 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Runtime (s)
+   * - imt_regs
+     - 4,443
+     - equivalent
+     - 11
+   * - imt_out
+     - 13,113
+     - equivalent
+     - 24
+
+A copy of the ``imt_regs`` netlist with one AND gate changed into an OR gate
+was reported not equivalent, with that gate named as the fault. Only the
+synthesized netlists of these two units have been proved so far. The routed
+netlists and the other units have not been checked.
+
+Layout
+------
+
+Layout runs the OpenROAD flow on the synthesized netlist of one unit, with
+``syn/config.mk``, the unit's settings in ``syn/pnr/`` and the constraints
+above. The units are the repeated sub-modules ``imt_siso_lane`` (one SISO
+lane) and ``imt_blk_bank`` (one working-block bank), the input buffer
+``imt_blk_ibuf`` with its ten SRAM macros, and the smaller units whole:
+``imt_rx_framer``, ``imt_llr_cond``, ``imt_iter_ctl``, ``imt_out``, ``imt_tx``
+and ``imt_regs``. Setup is checked at the slow corner (WC) and hold at the
+fast corner (BC). You lay out one unit with::
+
+    tools/pnr_unit.sh imt_regs
+
+The run passes only when routing ends with no violation and the final report
+shows no negative setup or hold slack and no violation at either corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Routing violations
+     - Setup slack at WC (ps)
+     - Hold slack at BC (ps)
+     - Result
+   * - imt_regs
+     - 0
+     - 318.2
+     - 18.9
+     - passed
+   * - imt_blk_ibuf
+     - 0
+     - 1,104.7
+     - -133.8
+     - failed, 2,150 hold violations
+
+The ``imt_regs`` layout was run on an earlier version of the unit. The hold
+violations of ``imt_blk_ibuf`` lie between the data input ports and the macro
+data pins. Hold repair stopped at its buffer limit of 20% of the instances,
+which is small in a unit that is nearly all macros. The other units have not
+been laid out yet.
