@@ -11,11 +11,11 @@ LINT_TOPS := imt_top imt_siso_lane imt_blk_bank
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
                  +incdir+rtl/include rtl/imt_lint.vlt
 
-.PHONY: all ci lint test elab mutants synth pnr coverage formal accuracy clean
+.PHONY: all ci lint test pycheck elab mutants synth pnr coverage formal accuracy clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test pycheck elab mutants
 
 lint:
 	@echo "lint: verilator and slang on each shipped build"
@@ -28,6 +28,14 @@ lint:
 
 test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
+
+pycheck:
+	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder"
+	@mkdir -p $(BUILD_DIR)/pycheck
+	$(SIM_RUN) siso 5 +dump_single=$(BUILD_DIR)/pycheck/single.txt
+	$(PYTHON) dv/py/check_code_tables.py --single-dump $(BUILD_DIR)/pycheck/single.txt
+	$(SIM_RUN) tx 5 +tx_dump=$(BUILD_DIR)/pycheck/tx.txt
+	$(PYTHON) dv/py/check_encoder.py --tx-dump $(BUILD_DIR)/pycheck/tx.txt
 
 elab:
 	@echo "elab: synthesis reads the whole design"
@@ -50,3 +58,5 @@ accuracy:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include dv/mutants/equiv/equiv.mk

@@ -136,12 +136,17 @@ def check_dump(code, path, min_positions):
             continue
         fields = line.split()
         try:
-            if len(fields) != 6 or fields[0] != "pos" or fields[2] != "in" or fields[4] != "out":
-                raise TableError("expected 'pos <j> in <hex> out <hex>'")
+            # Take 'pos <j> in <hex> out <hex>' or the testbench's '<case> <j> <hex> <hex>'
+            if len(fields) == 6 and fields[0] == "pos" and fields[2] == "in" and fields[4] == "out":
+                word_in, word_out = fields[3], fields[5]
+            elif len(fields) == 4 and fields[0] in ("equal", "random"):
+                word_in, word_out = fields[2], fields[3]
+            else:
+                raise TableError("expected 'pos <j> in <hex> out <hex>' or '<equal|random> <j> <hex> <hex>'")
             position = int(fields[1])
             if not 0 <= position < N:
                 raise TableError(f"position {position} out of range")
-            cases.append((number, position, hex_bits(fields[3]), hex_bits(fields[5])))
+            cases.append((number, position, hex_bits(word_in), hex_bits(word_out)))
         except (TableError, ValueError) as err:
             print(f"FAIL {path.name} line {number}: {err}", flush=True)
             failures += 1

@@ -47,6 +47,8 @@ def to_bits(text, width):
 def read_dump(path):
     rows = {}
     words = {}
+    aligns = {}
+    pending_align = None
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         fields = line.split()
         if not fields:
@@ -59,6 +61,12 @@ def read_dump(path):
                 if (block, row) in rows:
                     raise DumpError(f"block {block} row {row} repeated")
                 rows[(block, row)] = to_bits(fields[4], N)
+                if pending_align is not None:
+                    aligns[block] = pending_align
+                    pending_align = None
+            elif fields[0] == "align" and len(fields) == 2:
+                to_bits(fields[1], ALIGN_BITS)
+                pending_align = int(fields[1], 16)
             elif fields[0] == "pay" and len(fields) == 4:
                 block, word = int(fields[1]), int(fields[2])
                 if not 0 <= word < WORDS:
@@ -67,7 +75,7 @@ def read_dump(path):
                     raise DumpError(f"block {block} word {word} repeated")
                 words[(block, word)] = to_bits(fields[3], WORD_BITS)
             else:
-                raise DumpError("expected 'blk <n> row <r> <hex>' or 'pay <n> <w> <hex>'")
+                raise DumpError("expected 'align <hex>', 'blk <n> row <r> <hex>' or 'pay <n> <w> <hex>'")
         except (DumpError, ValueError) as err:
             raise DumpError(f"line {number}: {err}") from err
 
@@ -83,7 +91,7 @@ def read_dump(path):
             raise DumpError(f"block {block} lacks {len(missing_rows)} rows and {len(missing_words)} payload words")
         matrix = np.array([rows[(block, r)] for r in range(N)])
         payload = np.concatenate([words[(block, w)] for w in range(WORDS)])[:PAYLOAD_BITS]
-        assembled.append((block, matrix, payload))
+        assembled.append((block, matrix, payload, aligns.get(block)))
     return assembled
 
 
@@ -108,12 +116,13 @@ def main():
     except (OSError, DumpError, ValueError) as err:
         print(f"FAIL dump: {err}", flush=True)
         return 1
-    align_bits = np.array([(align >> k) & 1 for k in range(ALIGN_BITS)], dtype=np.uint8)
-    print(f"dump: {len(blocks)} blocks, alignment word {align:016X}", flush=True)
+    print(f"dump: {len(blocks)} blocks, default alignment word {align:016X}", flush=True)
 
     failures = 0
-    for block, matrix, payload in blocks:
+    for block, matrix, payload, block_align in blocks:
         errors = []
+        word = align if block_align is None else block_align
+        align_bits = np.array([(word >> k) & 1 for k in range(ALIGN_BITS)], dtype=np.uint8)
 
         # Check every row and column
         for name, lines in (("row", matrix), ("column", matrix.T)):
