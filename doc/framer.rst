@@ -84,10 +84,16 @@ after 102 when j is 96 or more.
      - The next block's marker
      - Marks the block start, checks the marker, counts misses
 
-Two search trees run beside the state machine on the match bits of the
-word: one above the tracked offset and one over the whole word. Each gives
-the first and the second match, and the state machine only selects among
-them, so the hunt that follows a miss in the same word costs no extra stage.
+Search trees run beside the state machine on the match bits of the word.
+One covers the whole word, and three search above a bound: the tracked
+offset, the held shadow candidate and the shadow candidate recorded in the
+previous cycle. Each gives the first and the second match, with the marker
+position one block on and the first match as a one-hot word. The state
+machine only selects among them, so the hunt that follows a miss in the same
+word costs no extra stage. A quality drop and the shadow flag select among
+finished results and never reach the bound of a search, because they arrive
+late in the cycle. The lock rules that compare the first match with the end
+of the previous block are tested on the one-hot word for the same reason.
 
 A block start lies in the marker's word or, for offsets below 63, in the
 previous accepted word. In the locked state the start is marked when that
@@ -155,15 +161,21 @@ Conditioner pipeline
        the new gain
    * - S + 1
      - 1
-     - Sign and magnitude per lane, erased lanes set to 0
+     - Sign and magnitude per lane, erased lanes set to 0, and the lane masks
+       of the block that ends in the word and the block that starts in it
    * - S + 2
      - 2
-     - Sums of magnitudes and erased lanes per 20-lane group, split between
-       the block that ends in the word and the block that starts in it
+     - Sums of masked magnitudes and erased lanes per 20-lane group, each a
+       balanced tree of pairwise adds
    * - S + 3
      - 3
      - ``cnd_*`` word, block totals, mean, low-confidence flag and table entry
        with ``cnd_eob``
+
+The lane masks are formed in cycle S from ``frm_sob_lane``,
+``frm_eob_lane`` and the next state of the open-block flag, and registered
+beside the magnitudes. The group sums therefore start from registers and
+never wait for a lane comparison.
 
 The settings sampled in cycle S take effect at stage 3 of the same word, after
 the block that ends in that word has been closed with its own settings. The
@@ -202,7 +214,8 @@ output cycle by cycle. Bound checkers carry the assertions.
        block, starts at least 102 cycles apart, one-hot late-start and record
        selects, nonzero counts, drops only while locked
    * - cond checker
-     - Erased lanes at 0, sign kept, one owner per lane, block sums in range
+     - Erased lanes at 0, sign kept, one owner per lane, registered lane
+       masks equal to the block marks of their word, block sums in range
 
-Both units were synthesized alone at the slow corner with the unit
-constraints and met the 2.5 ns clock. They have not been laid out.
+The synthesis results of both units are given in the chapter
+"Implementation", section "Results". The units have not been laid out.

@@ -151,39 +151,91 @@ module imt_llr_cond (
 
   // Split each word between the block ending and the block starting in it
   reg                            cnd_open_q;
+  reg                            open_next;
+  reg                            end_cut;
+  reg  [LANES-1:0]               cnd_end_mask_d;
+  reg  [LANES-1:0]               cnd_start_mask_d;
+  reg  [LANES-1:0]               cnd_end_mask_c1;
+  reg  [LANES-1:0]               cnd_start_mask_c1;
+
+  always @(*) begin
+    open_next = cnd_open_q;
+    if (cnd_sob_c1) begin
+      open_next = 1'b1;
+    end else if (cnd_eob_c1) begin
+      open_next = 1'b0;
+    end
+    end_cut = frm_valid && frm_eob;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      cnd_end_mask_d[lane]   = open_next && (!end_cut || lane <= frm_eob_lane);
+      cnd_start_mask_d[lane] = frm_valid && frm_sob && lane >= frm_sob_lane;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnd_end_mask_c1   <= {LANES{1'b0}};
+      cnd_start_mask_c1 <= {LANES{1'b0}};
+    end else begin
+      cnd_end_mask_c1   <= cnd_end_mask_d;
+      cnd_start_mask_c1 <= cnd_start_mask_d;
+    end
+  end
+
+  // Add the 20 lanes of a group in a balanced tree
+  function [GROUP_SUM_W-1:0] tree_sum;
+    input [SPAN*GROUP_SUM_W-1:0] terms;
+    reg   [SPAN*GROUP_SUM_W-1:0] level;
+    integer count;
+    integer pair;
+    begin
+      level = terms;
+      for (count = SPAN; count > 1; count = (count + 1) >> 1) begin
+        for (pair = 0; pair < (count + 1) >> 1; pair = pair + 1) begin
+          if (2 * pair + 1 < count) begin
+            level[pair*GROUP_SUM_W +: GROUP_SUM_W] = level[2*pair*GROUP_SUM_W +: GROUP_SUM_W]
+                + level[(2*pair+1)*GROUP_SUM_W +: GROUP_SUM_W];
+          end else begin
+            level[pair*GROUP_SUM_W +: GROUP_SUM_W] = level[2*pair*GROUP_SUM_W +: GROUP_SUM_W];
+          end
+        end
+      end
+      tree_sum = level[0 +: GROUP_SUM_W];
+    end
+  endfunction
+
   reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_end_d;
   reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_start_d;
   reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_end_d;
   reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_start_d;
-  reg  [GROUP_SUM_W-1:0]         group_sum_end;
-  reg  [GROUP_SUM_W-1:0]         group_sum_start;
-  reg  [GROUP_CNT_W-1:0]         group_cnt_end;
-  reg  [GROUP_CNT_W-1:0]         group_cnt_start;
-  reg                            in_end;
-  reg                            in_start;
+  reg  [SPAN*GROUP_SUM_W-1:0]    terms_end;
+  reg  [SPAN*GROUP_SUM_W-1:0]    terms_start;
+  reg  [SPAN*GROUP_SUM_W-1:0]    lanes_end;
+  reg  [SPAN*GROUP_SUM_W-1:0]    lanes_start;
+  // Group counts never pass 20, so the upper bits of their trees are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [GROUP_SUM_W-1:0]         group_cnt_end;
+  reg  [GROUP_SUM_W-1:0]         group_cnt_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [IMT_CMAG_W-1:0]          mag;
+  integer                        member;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_sum_end   = {GROUP_SUM_W{1'b0}};
-      group_sum_start = {GROUP_SUM_W{1'b0}};
-      group_cnt_end   = {GROUP_CNT_W{1'b0}};
-      group_cnt_start = {GROUP_CNT_W{1'b0}};
-      for (lane = group * SPAN; lane < (group + 1) * SPAN; lane = lane + 1) begin
-        in_end   = cnd_open_q && (!cnd_eob_c1 || lane <= cnd_eob_lane_c1);
-        in_start = cnd_sob_c1 && lane >= cnd_sob_lane_c1;
-        if (in_end) begin
-          group_sum_end = group_sum_end + {5'd0, cnd_mag_c1[lane*IMT_CMAG_W +: IMT_CMAG_W]};
-          group_cnt_end = group_cnt_end + {4'd0, cnd_erase_c1[group]};
-        end
-        if (in_start) begin
-          group_sum_start = group_sum_start + {5'd0, cnd_mag_c1[lane*IMT_CMAG_W +: IMT_CMAG_W]};
-          group_cnt_start = group_cnt_start + {4'd0, cnd_erase_c1[group]};
-        end
+      for (member = 0; member < SPAN; member = member + 1) begin
+        lane = group * SPAN + member;
+        mag  = cnd_mag_c1[lane*IMT_CMAG_W +: IMT_CMAG_W];
+        terms_end[member*GROUP_SUM_W +: GROUP_SUM_W]   = {5'd0, mag & {IMT_CMAG_W{cnd_end_mask_c1[lane]}}};
+        terms_start[member*GROUP_SUM_W +: GROUP_SUM_W] = {5'd0, mag & {IMT_CMAG_W{cnd_start_mask_c1[lane]}}};
+        lanes_end[member*GROUP_SUM_W +: GROUP_SUM_W]   = {8'd0, cnd_end_mask_c1[lane]};
+        lanes_start[member*GROUP_SUM_W +: GROUP_SUM_W] = {8'd0, cnd_start_mask_c1[lane]};
       end
-      cnd_sum_end_d[group*GROUP_SUM_W +: GROUP_SUM_W]     = group_sum_end;
-      cnd_sum_start_d[group*GROUP_SUM_W +: GROUP_SUM_W]   = group_sum_start;
-      cnd_cnt_end_d[group*GROUP_CNT_W +: GROUP_CNT_W]     = group_cnt_end;
-      cnd_cnt_start_d[group*GROUP_CNT_W +: GROUP_CNT_W]   = group_cnt_start;
+      group_cnt_end   = cnd_erase_c1[group] ? tree_sum(lanes_end) : {GROUP_SUM_W{1'b0}};
+      group_cnt_start = cnd_erase_c1[group] ? tree_sum(lanes_start) : {GROUP_SUM_W{1'b0}};
+      cnd_sum_end_d[group*GROUP_SUM_W +: GROUP_SUM_W]   = tree_sum(terms_end);
+      cnd_sum_start_d[group*GROUP_SUM_W +: GROUP_SUM_W] = tree_sum(terms_start);
+      cnd_cnt_end_d[group*GROUP_CNT_W +: GROUP_CNT_W]   = group_cnt_end[GROUP_CNT_W-1:0];
+      cnd_cnt_start_d[group*GROUP_CNT_W +: GROUP_CNT_W] = group_cnt_start[GROUP_CNT_W-1:0];
     end
   end
 

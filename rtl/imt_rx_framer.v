@@ -68,6 +68,7 @@ module imt_rx_framer (
   localparam integer REC_ANY_SECOND = 3;
 
   integer lane;
+  integer offset;
   integer stage;
 
   // Delay line
@@ -143,7 +144,6 @@ module imt_rx_framer (
   reg  [IMT_COUNT_W-1:0]   frm_lock_cnt_s3;
   reg  [IMT_COUNT_W-1:0]   frm_unlock_cnt_s3;
   reg  [IMT_COUNT_W-1:0]   frm_fail_lim_s3;
-  reg                      frm_first_s3;
   reg  [AGE_W-1:0]         frm_age_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -158,7 +158,6 @@ module imt_rx_framer (
       frm_unlock_cnt_s3 <= IMT_UNLOCK_CNT_DEFAULT;
       frm_fail_lim_s3   <= IMT_FAIL_LIM_DEFAULT;
       frm_first_s2      <= 1'b0;
-      frm_first_s3      <= 1'b0;
       frm_age_s2        <= {AGE_W{1'b0}};
       frm_age_s3        <= {AGE_W{1'b0}};
     end else begin
@@ -172,7 +171,6 @@ module imt_rx_framer (
       frm_unlock_cnt_s3 <= frm_unlock_cnt_s2;
       frm_fail_lim_s3   <= frm_fail_lim_s2;
       frm_first_s2      <= frm_first_s1;
-      frm_first_s3      <= frm_first_s2;
       frm_age_s2        <= frm_age_s1;
       frm_age_s3        <= frm_age_s2;
     end
@@ -189,13 +187,11 @@ module imt_rx_framer (
     .srch_window_s1    ({frm_sign_s1, frm_tail_s1}),
     .srch_align_s1     (cfg_align),
     .srch_threshold_s1 (cfg_threshold),
+    .srch_first_s2     (frm_first_s2),
     .srch_valid_s3     (srch_valid_s3),
     .srch_match_s3     (srch_match_s3)
   );
 
-  // Drop positions before the first stream bit
-  wire [LANES-1:0] frm_match_s3 = frm_first_s3 ? {srch_match_s3[LANES-1:TAIL_W], {TAIL_W{1'b0}}}
-                                               : srch_match_s3;
 
   // State
   reg  [1:0]               frm_state_q;
@@ -230,7 +226,7 @@ module imt_rx_framer (
   wire                     last_reach = frm_last_eob_q && frm_last_eob_lane_q >= SOB_PREV_SHIFT;
   wire [LANE_W-1:0]        last_limit = frm_last_eob_lane_q - SOB_PREV_SHIFT;
 
-  wire [PAD_W-1:0]         match_pad = {{PAD_W-LANES{1'b0}}, frm_match_s3};
+  wire [PAD_W-1:0]         match_pad = {{PAD_W-LANES{1'b0}}, srch_match_s3};
 
   // Next state
   reg  [1:0]               st;
@@ -275,6 +271,9 @@ module imt_rx_framer (
   reg                      lock_en;
   reg  [LANE_W-1:0]        lock_off;
   reg  [LANE_W-1:0]        lock_sob;
+  reg                      lock_here;
+  reg                      lock_fired;
+  reg                      lock_last;
   reg  [LANE_W-1:0]        grid_sob_lane;
   reg                      sob_here;
   reg  [LANE_W-1:0]        sob_lane;
@@ -300,39 +299,138 @@ module imt_rx_framer (
                                                && !(srch_valid_s3 && frm_write_s3);
 
   // Candidate offsets, above the tracked position and anywhere in the word
+  wire                     grid_first;
+  wire [LANES-1:0]         grid_first_hot;
+  wire [LANE_W-1:0]        grid_first_off;
+  wire [LANE_W-1:0]        grid_first_sob;
+  wire [GRID_W+LANE_W-1:0] grid_first_next;
+  wire                     grid_second;
+  wire [GRID_W+LANE_W-1:0] grid_second_next;
+  wire                     held_first;
+  wire [LANES-1:0]         held_first_hot;
+  wire [LANE_W-1:0]        held_first_off;
+  wire [LANE_W-1:0]        held_first_sob;
+  wire [GRID_W+LANE_W-1:0] held_first_next;
+  wire                     held_second;
+  wire [GRID_W+LANE_W-1:0] held_second_next;
+  wire                     record_first;
+  wire [LANES-1:0]         record_first_hot;
+  wire [LANE_W-1:0]        record_first_off;
+  wire [LANE_W-1:0]        record_first_sob;
+  wire [GRID_W+LANE_W-1:0] record_first_next;
+  wire                     record_second;
+  wire [GRID_W+LANE_W-1:0] record_second_next;
+  wire                     shadow_first;
+  wire [LANES-1:0]         shadow_first_hot;
+  wire [LANE_W-1:0]        shadow_first_off;
+  wire [LANE_W-1:0]        shadow_first_sob;
+  wire [GRID_W+LANE_W-1:0] shadow_first_next;
+  wire                     shadow_second;
+  wire [GRID_W+LANE_W-1:0] shadow_second_next;
   wire                     bound_first;
+  wire [LANES-1:0]         bound_first_hot;
   wire [LANE_W-1:0]        bound_first_off;
   wire [LANE_W-1:0]        bound_first_sob;
+  wire [GRID_W+LANE_W-1:0] bound_first_next;
   wire                     bound_second;
-  wire [LANE_W-1:0]        bound_second_off;
+  wire [GRID_W+LANE_W-1:0] bound_second_next;
   wire                     any_first;
+  wire [LANES-1:0]         any_first_hot;
   wire [LANE_W-1:0]        any_first_off;
   wire [LANE_W-1:0]        any_first_sob;
+  wire [GRID_W+LANE_W-1:0] any_first_next;
   wire                     any_second;
-  wire [LANE_W-1:0]        any_second_off;
-  wire [LANE_W-1:0]        track_off = take_shadow_early ? shadow_off_in : frm_grid_off_q;
+  wire [GRID_W+LANE_W-1:0] any_second_next;
 
+  // Search above the grid position, the held shadow candidate and the recorded
+  // one, and select among the results. The quality drop and the shadow flag then
+  // act at the tail of the search and never at its bound.
   imt_rx_framer_pick u_pick_bound (
-    .pick_match      (frm_match_s3),
-    .pick_lo_en      (1'b1),
-    .pick_lo         (track_off),
-    .pick_first      (bound_first),
-    .pick_first_off  (bound_first_off),
-    .pick_first_sob  (bound_first_sob),
-    .pick_second     (bound_second),
-    .pick_second_off (bound_second_off)
+    .pick_match       (srch_match_s3),
+    .pick_lo_en       (1'b1),
+    .pick_lo          (frm_grid_off_q),
+    .pick_first       (grid_first),
+    .pick_first_hot   (grid_first_hot),
+    .pick_first_off   (grid_first_off),
+    .pick_first_sob   (grid_first_sob),
+    .pick_first_next  (grid_first_next),
+    .pick_second      (grid_second),
+    .pick_second_next (grid_second_next)
+  );
+
+  imt_rx_framer_pick u_pick_held (
+    .pick_match       (srch_match_s3),
+    .pick_lo_en       (1'b1),
+    .pick_lo          (frm_shadow_off_q),
+    .pick_first       (held_first),
+    .pick_first_hot   (held_first_hot),
+    .pick_first_off   (held_first_off),
+    .pick_first_sob   (held_first_sob),
+    .pick_first_next  (held_first_next),
+    .pick_second      (held_second),
+    .pick_second_next (held_second_next)
+  );
+
+  imt_rx_framer_pick u_pick_record (
+    .pick_match       (srch_match_s3),
+    .pick_lo_en       (1'b1),
+    .pick_lo          (rec_late_next[LANE_W-1:0]),
+    .pick_first       (record_first),
+    .pick_first_hot   (record_first_hot),
+    .pick_first_off   (record_first_off),
+    .pick_first_sob   (record_first_sob),
+    .pick_first_next  (record_first_next),
+    .pick_second      (record_second),
+    .pick_second_next (record_second_next)
   );
 
   imt_rx_framer_pick u_pick_any (
-    .pick_match      (frm_match_s3),
-    .pick_lo_en      (1'b0),
-    .pick_lo         ({LANE_W{1'b0}}),
-    .pick_first      (any_first),
-    .pick_first_off  (any_first_off),
-    .pick_first_sob  (any_first_sob),
-    .pick_second     (any_second),
-    .pick_second_off (any_second_off)
+    .pick_match       (srch_match_s3),
+    .pick_lo_en       (1'b0),
+    .pick_lo          ({LANE_W{1'b0}}),
+    .pick_first       (any_first),
+    .pick_first_hot   (any_first_hot),
+    .pick_first_off   (any_first_off),
+    .pick_first_sob   (any_first_sob),
+    .pick_first_next  (any_first_next),
+    .pick_second      (any_second),
+    .pick_second_next (any_second_next)
   );
+
+  assign shadow_first = frm_shadow_q ? held_first : record_first;
+  assign shadow_first_hot = frm_shadow_q ? held_first_hot : record_first_hot;
+  assign shadow_first_off = frm_shadow_q ? held_first_off : record_first_off;
+  assign shadow_first_sob = frm_shadow_q ? held_first_sob : record_first_sob;
+  assign shadow_first_next = frm_shadow_q ? held_first_next : record_first_next;
+  assign shadow_second = frm_shadow_q ? held_second : record_second;
+  assign shadow_second_next = frm_shadow_q ? held_second_next : record_second_next;
+  assign bound_first = take_shadow_early ? shadow_first : grid_first;
+  assign bound_first_hot = take_shadow_early ? shadow_first_hot : grid_first_hot;
+  assign bound_first_off = take_shadow_early ? shadow_first_off : grid_first_off;
+  assign bound_first_sob = take_shadow_early ? shadow_first_sob : grid_first_sob;
+  assign bound_first_next = take_shadow_early ? shadow_first_next : grid_first_next;
+  assign bound_second = take_shadow_early ? shadow_second : grid_second;
+  assign bound_second_next = take_shadow_early ? shadow_second_next : grid_second_next;
+
+  // Test the lock rules on the one-hot first matches, beside their encoding
+  reg  [LANES-1:0]         fired_mask;
+  reg  [LANES-1:0]         last_mask;
+  reg  [LANES-1:0]         here_mask;
+
+  always @(*) begin
+    for (offset = 0; offset < LANES; offset = offset + 1) begin
+      fired_mask[offset] = offset <= fired_limit;
+      last_mask[offset]  = last_reach && offset <= last_limit;
+      here_mask[offset]  = offset > SOB_PREV_MAX;
+    end
+  end
+
+  wire                     bound_first_here = |(bound_first_hot & here_mask);
+  wire                     bound_first_fired = |(bound_first_hot & fired_mask);
+  wire                     bound_first_last = |(bound_first_hot & last_mask);
+  wire                     any_first_here = |(any_first_hot & here_mask);
+  wire                     any_first_fired = |(any_first_hot & fired_mask);
+  wire                     any_first_last = |(any_first_hot & last_mask);
 
   // Lanes of the block start that the grid position and the shadow candidate mark
   wire [LANE_W-1:0]        grid_sob_q = frm_grid_off_q > SOB_PREV_MAX ? frm_grid_off_q - EOB_SHIFT
@@ -402,6 +500,9 @@ module imt_rx_framer (
     lock_en       = 1'b0;
     lock_off      = {LANE_W{1'b0}};
     lock_sob      = {LANE_W{1'b0}};
+    lock_here     = 1'b0;
+    lock_fired    = 1'b0;
+    lock_last     = 1'b0;
     grid_sob_lane = take_shadow_early ? shadow_sob_in : grid_sob_q;
     sob_here      = 1'b0;
     sob_lane      = {LANE_W{1'b0}};
@@ -535,6 +636,9 @@ module imt_rx_framer (
                 lock_en    = 1'b1;
                 lock_off   = grid_off;
                 lock_sob   = grid_sob_lane;
+                lock_here  = grid_off > SOB_PREV_MAX;
+                lock_fired = {1'b0, grid_off} <= fired_limit;
+                lock_last  = last_reach && grid_off <= last_limit;
                 record_sel = 4'b0001 << REC_BOUND_FIRST;
               end else begin
                 {grid_cnt, grid_off} = next_marker(grid_off);
@@ -572,6 +676,9 @@ module imt_rx_framer (
             lock_en    = 1'b1;
             lock_off   = found[LANE_W-1:0];
             lock_sob   = hunt_lo_en ? bound_first_sob : any_first_sob;
+            lock_here  = hunt_lo_en ? bound_first_here : any_first_here;
+            lock_fired = hunt_lo_en ? bound_first_fired : any_first_fired;
+            lock_last  = hunt_lo_en ? bound_first_last : any_first_last;
             record_sel = hunt_lo_en ? 4'b0001 << REC_BOUND_SECOND : 4'b0001 << REC_ANY_SECOND;
           end else begin
             st        = ST_VERIFY;
@@ -593,12 +700,12 @@ module imt_rx_framer (
         {grid_cnt, grid_off} = next_marker(lock_off);
         shadow       = 1'b0;
         record_en    = 1'b1;
-        sob_here     = lock_off > SOB_PREV_MAX;
+        sob_here     = lock_here;
         sob_lane     = lock_sob;
         if (sob_here) begin
-          framed   = !eob_pend && !(fired && {1'b0, lock_off} <= fired_limit);
+          framed   = !eob_pend && !(fired && lock_fired);
         end else begin
-          framed   = !eob_pend && !fired && !(last_reach && lock_off <= last_limit)
+          framed   = !eob_pend && !fired && !lock_last
                      && frm_age_s3 <= IMT_FRM_SPLIT_MAX[AGE_W-1:0];
         end
         if (framed) begin
@@ -636,10 +743,10 @@ module imt_rx_framer (
               || (record_sel[REC_BOUND_SECOND] && bound_second)
               || (record_sel[REC_ANY_FIRST] && any_first)
               || (record_sel[REC_ANY_SECOND] && any_second);
-    rec_next  = ({GRID_W+LANE_W{record_sel[REC_BOUND_FIRST]}} & next_marker(bound_first_off))
-              | ({GRID_W+LANE_W{record_sel[REC_BOUND_SECOND]}} & next_marker(bound_second_off))
-              | ({GRID_W+LANE_W{record_sel[REC_ANY_FIRST]}} & next_marker(any_first_off))
-              | ({GRID_W+LANE_W{record_sel[REC_ANY_SECOND]}} & next_marker(any_second_off));
+    rec_next  = ({GRID_W+LANE_W{record_sel[REC_BOUND_FIRST]}} & bound_first_next)
+              | ({GRID_W+LANE_W{record_sel[REC_BOUND_SECOND]}} & bound_second_next)
+              | ({GRID_W+LANE_W{record_sel[REC_ANY_FIRST]}} & any_first_next)
+              | ({GRID_W+LANE_W{record_sel[REC_ANY_SECOND]}} & any_second_next);
   end
 
   always @(posedge clk) begin

@@ -7,6 +7,7 @@ module imt_rx_framer_search (
   input  wire [222:0] srch_window_s1,
   input  wire [63:0]  srch_align_s1,
   input  wire [5:0]   srch_threshold_s1,
+  input  wire         srch_first_s2,
   output reg          srch_valid_s3,
   output reg  [159:0] srch_match_s3
 );
@@ -17,6 +18,7 @@ module imt_rx_framer_search (
   localparam integer HALF_W = IMT_ALIGN_W / 2;
   localparam integer PART_W = 6;
   localparam integer DIST_W = 7;
+  localparam integer TAIL_W = IMT_ALIGN_W - 1;
 
   integer offset;
   integer bit_index;
@@ -63,6 +65,11 @@ module imt_rx_framer_search (
       distance = {1'b0, srch_lo_s2[offset*PART_W +: PART_W]}
            + {1'b0, srch_hi_s2[offset*PART_W +: PART_W]};
       srch_match_comb[offset] = distance <= {1'b0, srch_threshold_s2};
+    end
+
+    // Drop positions before the first stream bit
+    if (srch_first_s2) begin
+      srch_match_comb[TAIL_W-1:0] = {TAIL_W{1'b0}};
     end
   end
 

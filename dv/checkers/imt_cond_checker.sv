@@ -14,6 +14,8 @@ module imt_cond_checker (
   input logic [7:0]   cnd_sob_lane_c1,
   input logic         cnd_eob_c1,
   input logic [7:0]   cnd_eob_lane_c1,
+  input logic [159:0] cnd_end_mask_c1,
+  input logic [159:0] cnd_start_mask_c1,
   input logic         cnd_eob_c2,
   input logic [17:0]  block_sum,
   input logic [14:0]  block_erased,
@@ -27,11 +29,15 @@ module imt_cond_checker (
 
   logic [159:0] frm_sign;
   logic         erased_nonzero;
+  logic [159:0] end_owner;
+  logic [159:0] start_owner;
 
   always_comb begin
     erased_nonzero = 1'b0;
     for (int i = 0; i < LANES; i++) begin
       frm_sign[i] = frm_llr[i*5+4];
+      end_owner[i] = cnd_open_q && (!cnd_eob_c1 || i <= cnd_eob_lane_c1);
+      start_owner[i] = cnd_sob_c1 && i >= cnd_sob_lane_c1;
       if (cnd_erase_c1[i/20] && cnd_mag_c1[i*4 +: 4] != 4'd0) erased_nonzero = 1'b1;
     end
   end
@@ -47,6 +53,12 @@ module imt_cond_checker (
   // A lane belongs to the ending block or the starting block, never both
   a_lane_owner_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     !(cnd_open_q && cnd_sob_c1 && (!cnd_eob_c1 || cnd_eob_lane_c1 >= cnd_sob_lane_c1)));
+
+  // The lane masks registered a stage early match the block marks of their word
+  a_end_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_end_mask_c1 == end_owner);
+  a_start_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cnd_start_mask_c1 == start_owner);
 
   // Block starts and ends alternate
   a_sob_when_closed: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -64,22 +76,24 @@ module imt_cond_checker (
 endmodule
 
 bind imt_llr_cond imt_cond_checker u_cond_checker (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .frm_valid       (frm_valid),
-  .frm_llr         (frm_llr),
-  .cnd_valid_c1    (cnd_valid_c1),
-  .cnd_sign_c1     (cnd_sign_c1),
-  .cnd_mag_c1      (cnd_mag_c1),
-  .cnd_erase_c1    (cnd_erase_c1),
-  .cnd_open_q      (cnd_open_q),
-  .cnd_sob_c1      (cnd_sob_c1),
-  .cnd_sob_lane_c1 (cnd_sob_lane_c1),
-  .cnd_eob_c1      (cnd_eob_c1),
-  .cnd_eob_lane_c1 (cnd_eob_lane_c1),
-  .cnd_eob_c2      (cnd_eob_c2),
-  .block_sum       (block_sum),
-  .block_erased    (block_erased),
-  .cnd_eob         (cnd_eob),
-  .cnd_sob         (cnd_sob)
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .frm_valid         (frm_valid),
+  .frm_llr           (frm_llr),
+  .cnd_valid_c1      (cnd_valid_c1),
+  .cnd_sign_c1       (cnd_sign_c1),
+  .cnd_mag_c1        (cnd_mag_c1),
+  .cnd_erase_c1      (cnd_erase_c1),
+  .cnd_open_q        (cnd_open_q),
+  .cnd_sob_c1        (cnd_sob_c1),
+  .cnd_sob_lane_c1   (cnd_sob_lane_c1),
+  .cnd_eob_c1        (cnd_eob_c1),
+  .cnd_eob_lane_c1   (cnd_eob_lane_c1),
+  .cnd_end_mask_c1   (cnd_end_mask_c1),
+  .cnd_start_mask_c1 (cnd_start_mask_c1),
+  .cnd_eob_c2        (cnd_eob_c2),
+  .block_sum         (block_sum),
+  .block_erased      (block_erased),
+  .cnd_eob           (cnd_eob),
+  .cnd_sob           (cnd_sob)
 );

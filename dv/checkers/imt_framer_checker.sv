@@ -78,11 +78,11 @@ module imt_framer_checker (
     $onehot0(mark_sob_sel) && (mark_sob_sel != 5'd0 || !mark_sob));
 
   // One source feeds the shadow record
-  a_record_select_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+  a_record_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     $onehot0(record_sel) && (!record_en || record_sel != 4'd0));
 
   // A drop reaches the word pipeline only while locked
-  a_drop_locked: assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_locked: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     qd_drop_s3 |-> frm_state_q == 2'd2);
 
   // Counts are never zero
