@@ -10,6 +10,7 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
 # Unit name, its RTL files (by prefix) and the unit test that must catch its mutants
 UNITS = {
@@ -100,7 +101,7 @@ def draw(args):
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    next_id = len(rows) + 1
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     taken = {(r["file"], r["line"]) for r in rows}
     for unit in args.units.split(","):
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
@@ -126,23 +127,31 @@ def draw(args):
     print(f"table holds {len(rows)} mutants")
 
 
+def patch_line(root, row):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    # Follow the line if edits above it moved it, and give up only when its text is gone
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not places:
+            return False
+        number = min(places, key=lambda place: abs(place - number))
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
 def apply_copy(row, work):
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
     for item in ("rtl", "dv", "tools", "scripts"):
         shutil.copytree(os.path.join(ROOT, item), os.path.join(work, item))
-    path = os.path.join(work, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
-    return True
+    return patch_line(work, row)
 
 
 def run_row(row, runner, build):
@@ -155,42 +164,114 @@ def run_row(row, runner, build):
     return row, verdict.split()[0]
 
 
+def read_notes(path):
+    """Read lines of an id and its text, such as a waiver reason or a proof file."""
+    notes = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, _, text = line.strip().partition(" ")
+                    notes[ident] = text.strip()
+    return notes
+
+
+def read_rows(table):
+    with open(table) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
 def run(args):
-    with open(args.table) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_rows(args.table)
     enabled = set()
     with open(args.units_file) as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
             if line:
                 enabled.add(line)
-    waived = {}
-    if os.path.exists(args.waivers):
-        with open(args.waivers) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    ident, _, reason = line.strip().partition(" ")
-                    waived[ident] = reason
+    waived = read_notes(args.waivers)
+    # A proof counts only while its file is there, and make equiv reruns it
+    equivalent = {ident: proof for ident, proof in read_notes(args.equivalent).items()
+                  if os.path.exists(os.path.join(ROOT, proof))}
     rows = [r for r in rows if r["unit"] in enabled]
     build = os.environ.get("BUILD_DIR", os.path.join(ROOT, "build"))
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(enabled))}")
-    killed = survived = other = 0
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "other"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), rows):
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}", flush=True)
+            note = ""
             if verdict == "KILLED":
-                killed += 1
+                counts["killed"] += 1
+            elif verdict == "SURVIVED" and row["id"] in equivalent:
+                verdict, note = "EQUIVALENT", equivalent[row["id"]]
+                counts["equivalent"] += 1
             elif verdict == "SURVIVED" and row["id"] in waived:
-                print(f"  waived: {waived[row['id']]}")
-                other += 1
+                verdict, note = "WAIVED", waived[row["id"]]
+                counts["waived"] += 1
             elif verdict == "SURVIVED":
-                survived += 1
+                counts["survived"] += 1
             else:
-                other += 1
-    print(f"mutants: {killed} killed, {survived} survived, {other} waived, gone or not built")
-    if args.ci and survived:
+                counts["other"] += 1
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
+                  flush=True)
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['other']} gone or not built")
+    if args.ci and counts["survived"]:
         return 1
     return 0
+
+
+def equiv(args):
+    rows = {r["id"]: r for r in read_rows(args.table)}
+    proofs = read_notes(args.equivalent)
+    if args.ids:
+        proofs = {ident: proofs[ident] for ident in args.ids.split(",")}
+    build = os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "equiv")
+    passed = failed = 0
+    for ident, proof in sorted(proofs.items()):
+        source = os.path.join(ROOT, proof)
+        work = os.path.join(build, ident)
+        print(f"equiv: {ident} {proof}", flush=True)
+
+        # Lay out the real RTL as gold and the mutated copy as gate
+        if os.path.exists(work):
+            shutil.rmtree(work)
+        for side in ("gold", "gate"):
+            shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, side, "rtl"))
+        if ident not in rows or not os.path.exists(source):
+            print(f"{ident} ERROR no row or no proof")
+            failed += 1
+            continue
+        if not patch_line(os.path.join(work, "gate"), rows[ident]):
+            print(f"{ident} LINE_GONE")
+            continue
+        for name in os.listdir(os.path.dirname(source)):
+            if name.endswith((".eqy", ".sby", ".sv", ".v")):
+                shutil.copy(os.path.join(os.path.dirname(source), name), work)
+
+        # Run the proof, and count only a pass
+        name = os.path.basename(proof)
+        stem = os.path.splitext(name)[0]
+        if name.endswith(".eqy"):
+            command = ["eqy", "-f", "-j", str(args.jobs), name]
+        else:
+            command = ["sby", "-f", name]
+        with open(os.path.join(work, "proof.log"), "w") as log:
+            proc = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT)
+        result = "UNDECIDED"
+        for status in ("PASS", "FAIL"):
+            if os.path.exists(os.path.join(work, stem, status)):
+                result = status
+        if result == "PASS" and proc.returncode == 0:
+            print(f"{ident} PROVED")
+            passed += 1
+        else:
+            print(f"{ident} {'NOT_EQUIVALENT' if result == 'FAIL' else 'UNDECIDED'} "
+                  f"see {work}/proof.log")
+            failed += 1
+    print(f"equiv: {passed} of {len(proofs)} proofs pass, {failed} fail")
+    return 1 if failed else 0
 
 
 def main():
@@ -207,10 +288,16 @@ def main():
     r.add_argument("--runner", required=True)
     r.add_argument("--units-file", default=os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     r.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
+    r.add_argument("--equivalent", default=EQUIVALENT)
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     r.add_argument("--ci", action="store_true")
+    e = sub.add_parser("equiv")
+    e.add_argument("--table", required=True)
+    e.add_argument("--equivalent", default=EQUIVALENT)
+    e.add_argument("--ids", help="comma-separated ids, all listed ones if omitted")
+    e.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
 
 
 if __name__ == "__main__":
