@@ -344,7 +344,7 @@ and the code's parity, and sends the coded blocks back to back from the end
 of its reset, block bit 0 of the first block in lane 0 of the first word with
 tx_out_valid high. tx_out_valid rises once after the reset ends and then stays
 high. The alignment word of a block is the ALIGN value at the cycle that takes
-its word 0.
+its word 0, which for a held word is the cycle that takes and holds it.
 
 A cycle with tx_in_ready high is a payload slot. Slots are numbered 0 to 89
 within the block they fill, from the end of the reset, and tx_in_eob is high

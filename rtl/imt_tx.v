@@ -64,6 +64,7 @@ module imt_tx (
   reg     [       3:0] tx_credit_q;
   reg     [       1:0] tx_step_q;
   reg     [WORD_W-1:0] tx_hold_q;
+  reg     [IMT_ALIGN_W-1:0] tx_hold_align_q;
 
   wire                 tx_issue_word;
   wire                 tx_issue_pair;
@@ -140,9 +141,11 @@ module imt_tx (
     end
   end
 
+  // Keep the alignment word of the cycle that takes a held word 0 for its block
   always @(posedge clk) begin
     if (tx_hold_load) begin
-      tx_hold_q <= tx_in_data;
+      tx_hold_q       <= tx_in_data;
+      tx_hold_align_q <= cfg_align;
     end
   end
 
@@ -228,12 +231,12 @@ module imt_tx (
                          | ({PARTIAL_W{tx_phase_s1[PH_1]}} & {80'd0, tx_word_s1[159:136]})
                          | ({PARTIAL_W{tx_phase_s1[PH_2]}} & {40'd0, tx_word_s1[159:96]});
 
-  // Load the alignment word as the start of row 0 in the cycle that takes
-  // slot 0. Stage 1 then holds a parity pair or nothing, never a word, so the
-  // two writes cannot meet.
+  // Load the alignment word as the start of row 0 in the cycle of slot 0,
+  // the one taken with a held word 0 otherwise. Stage 1 then holds a parity
+  // pair or nothing, never a word, so the two writes cannot meet.
   always @(posedge clk) begin
     if (tx_issue_word && tx_slot_first) begin
-      tx_partial_q <= {{(PARTIAL_W - IMT_ALIGN_W) {1'b0}}, cfg_align};
+      tx_partial_q <= {{(PARTIAL_W - IMT_ALIGN_W) {1'b0}}, tx_sel_held ? tx_hold_align_q : cfg_align};
     end else if (tx_data_s1) begin
       tx_partial_q <= tx_partial_next;
     end

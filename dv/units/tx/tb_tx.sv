@@ -184,6 +184,7 @@ class tx_model;
   tx_block  current;
   tx_block  expected[$];
   word_t    held;
+  bit [63:0] held_align;
   int       hold_slot;
   int       hold_blocks_seen;
   bit       out_bits[$];
@@ -306,6 +307,7 @@ class tx_model;
     if (step == OUT_OF_STEP && vif.in_valid && vif.in_sob && !first) begin
       step = HOLDING;
       held = vif.in_data;
+      held_align = vif.align;
       hold_slot = slot;
       hold_blocks_seen = 0;
       holds++;
@@ -331,6 +333,8 @@ class tx_model;
         close_block();
       end
       current.words[0] = held;
+      current.align = held_align;
+      current.align_known = 1;
       slot = 1;
     end
   endfunction
@@ -472,23 +476,21 @@ module tb_tx;
     end
   end
 
-  // Drive the source and the alignment word between edges. Change the
-  // alignment word only while the model is not holding, because the slot 0
-  // that uses a held word is not visible at the port.
+  // Drive the source and the alignment word between edges. A held word 0
+  // keeps the alignment word of the cycle that took it, so changes while
+  // holding are allowed too.
   bit align_after_sob;
 
   always @(negedge clk) begin
     if (source != null) begin
       source.drive();
-      if (model.step != tx_model::HOLDING) begin
-        if (align_at_sob && (align_after_sob || bus.in_ready && bus.in_valid && bus.in_sob
-                             && model.step == tx_model::IN_STEP)) begin
-          bus.align = {$urandom, $urandom};
-          align_changes++;
-          align_after_sob = !align_after_sob;
-        end else if (align_random && $urandom_range(15) == 0) begin
-          bus.align = {$urandom, $urandom};
-        end
+      if (align_at_sob && (align_after_sob || bus.in_ready && bus.in_valid && bus.in_sob
+                           && model.step == tx_model::IN_STEP)) begin
+        bus.align = {$urandom, $urandom};
+        align_changes++;
+        align_after_sob = !align_after_sob;
+      end else if (align_random && $urandom_range(15) == 0) begin
+        bus.align = {$urandom, $urandom};
       end
     end
   end
