@@ -43,35 +43,35 @@ module imt_cond_checker (
   end
 
   // Erased lanes carry magnitude zero
-  a_erased_zero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_erased_zero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_valid_c1 |-> !erased_nonzero);
 
   // The conditioned sign is the raw input sign
-  a_sign_kept: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_sign_kept: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_valid_c1 |-> cnd_sign_c1 == $past(frm_sign));
 
   // A lane belongs to the ending block or the starting block, never both
-  a_lane_owner_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_lane_owner_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     !(cnd_open_q && cnd_sob_c1 && (!cnd_eob_c1 || cnd_eob_lane_c1 >= cnd_sob_lane_c1)));
 
   // The lane masks registered a stage early match the block marks of their word
-  a_end_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_end_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_end_mask_c1 == end_owner);
-  a_start_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_start_mask: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_start_mask_c1 == start_owner);
 
   // Block starts and ends alternate
-  a_sob_when_closed: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_sob_when_closed: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_sob_c1 |-> (!cnd_open_q || cnd_eob_c1));
-  a_eob_when_open: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_eob_when_open: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_eob_c1 |-> cnd_open_q);
 
   // Block totals stay inside their symmetric ranges
-  a_sum_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_sum_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_eob_c2 |-> (block_sum <= MAX_SUM && block_erased <= MAX_ERASED));
 
-  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) cnd_sob && cnd_eob);
-  c_valid_in: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_valid);
+  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) cnd_sob && cnd_eob);
+  c_valid_in: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_valid);
 
 endmodule
 

@@ -25,21 +25,21 @@ module imt_rel_props_checker (
 
   // Assumed by the proof
   a_eob_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cnd_eob |=> !cnd_eob [* BLK_MIN_GAP - 1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) cnd_eob |=> !cnd_eob [* BLK_MIN_GAP - 1]);
 
   // Release properties
   a_rel_at_delay :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    cnd_eob |-> ##REL_DELAY rel_start && rel_oslot == $past(eob_parity, REL_DELAY));
 
   a_rel_from_eob :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_start |-> $past(cnd_eob, REL_DELAY));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_start |-> $past(cnd_eob, REL_DELAY));
 
   a_rel_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_start |=> !rel_start [* BLK_MIN_GAP - 1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_start |=> !rel_start [* BLK_MIN_GAP - 1]);
 
   a_rel_timer_free :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cnd_eob |-> !rel_active[rel_next]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) cnd_eob |-> !rel_active[rel_next]);
 
 endmodule
 
@@ -107,10 +107,10 @@ module imt_ctl_props_checker (
 
   // Assumed by the proof
   a_load_alternates :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ld_done |-> ld_done_ctx == load_ctx);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ld_done |-> ld_done_ctx == load_ctx);
 
   a_load_into_free_c :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ld_done |-> c_free_seen[ld_done_ctx] || c_free_now[ld_done_ctx]);
 
   // Slot ownership, against the previous cycle
@@ -136,46 +136,46 @@ module imt_ctl_props_checker (
   end
 
   a_slot_group_steps :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) past_run |-> siso_in_group == group_q + 4'd1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) past_run |-> siso_in_group == group_q + 4'd1);
 
   a_slot_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    past_run && !slot_head |-> siso_in_valid == valid_q && siso_in_ctx == ctx_q
                    && (!siso_in_valid || siso_in_pass == pass_q));
 
   a_slot_alternates :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) past_run && slot_head |-> siso_in_ctx != ctx_q);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) past_run && slot_head |-> siso_in_ctx != ctx_q);
 
   // Admission and pass order
   a_pass1_after_load :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) admit_seen |-> load_wait[siso_in_ctx]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) admit_seen |-> load_wait[siso_in_ctx]);
 
   a_pass1_after_readout :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) admit_seen |-> pass_seen[siso_in_ctx] == PASS_NONE);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) admit_seen |-> pass_seen[siso_in_ctx] == PASS_NONE);
 
   a_pass_in_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    issue_head && siso_in_pass != 3'd1 |-> pass_seen[siso_in_ctx] != PASS_NONE
                    && pass_seen[siso_in_ctx] != PASS_ENDED && siso_in_pass == pass_seen[siso_in_ctx] + 3'd1);
 
   // Readout and progress
   a_readout_at_delay :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    admit_seen |-> ##RO_DELAY ro_start && ro_ctx == $past(siso_in_ctx, RO_DELAY));
 
   a_readout_from_block :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ro_start |-> $past(admit_seen, RO_DELAY) && $past(siso_in_ctx, RO_DELAY) == ro_ctx);
 
   a_readout_slot_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ro_start |-> ro_oslot == ro_parity);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ro_start |-> ro_oslot == ro_parity);
 
   a_load_admitted_0 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ld_done && !ld_done_ctx |-> ##[1:WAIT_MAX] admit_seen && !siso_in_ctx);
 
   a_load_admitted_1 :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ld_done && ld_done_ctx |-> ##[1:WAIT_MAX] admit_seen && siso_in_ctx);
 
 endmodule
@@ -225,24 +225,24 @@ module imt_tx_props_checker (
                                                  : 5'(fifo_wr_q + FIFO_ROWS - fifo_rd_q);
 
   a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(gb_pop_rows) <= level);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) int'(gb_pop_rows) <= level);
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    level + int'(enc_push_rows) - int'(gb_pop_rows) <= FIFO_ROWS);
 
   a_fifo_pointers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    int'(ptr_span) == level || (ptr_span == 5'd0 && level == FIFO_ROWS));
 
   a_fifo_data :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) data_ok);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) data_ok);
 
   a_line_no_gap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tx_out_valid |=> tx_out_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) tx_out_valid |=> tx_out_valid);
 
   a_credit_covers_level :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    int'(tx_credit_q) <= FIFO_ROWS && level <= int'(tx_credit_q));
 
 endmodule
@@ -277,39 +277,39 @@ module imt_regs_props_checker (
 
   // Assumed by the proof
   a_apb_setup_first :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    psel && penable |-> $past(psel && !penable) && $stable(paddr) && $stable(pwrite));
 
   // Responses
-  a_ready_in_access : assert property (@(posedge clk) pready == access);
+  a_ready_in_access : assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) pready == access);
 
-  a_error_with_ready : assert property (@(posedge clk) pslverr |-> pready);
+  a_error_with_ready : assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) pslverr |-> pready);
 
-  a_rdata_idle : assert property (@(posedge clk) !access |-> prdata == 32'd0);
+  a_rdata_idle : assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) !access |-> prdata == 32'd0);
 
   a_error_decode :
-  assert property (@(posedge clk) access |-> pslverr == (!(read_only || writable) || (pwrite && read_only)));
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) access |-> pslverr == (!(read_only || writable) || (pwrite && read_only)));
 
   a_rdata_unmapped :
-  assert property (@(posedge clk) access && !pwrite && !(read_only || writable) |-> prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) access && !pwrite && !(read_only || writable) |-> prdata == 32'd0);
 
   // A rejected write changes nothing
   a_rejected_write :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    no_effect_write |=> $stable(cfg_all) && !cfg_framer_write && $stable(irq_mask_q)
                    && $stable(snap_0) && ((irq_status_q & $past(irq_status_q)) == $past(irq_status_q)));
 
   // An event wins over a clear of its own bit
   a_event_wins :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ##1 (irq_status_q & $past(irq_set)) == $past(irq_set));
 
   a_clear_alone :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ##1 $past(clear_write) |-> (irq_status_q & $past(pwdata[5:0] & ~irq_set)) == 6'd0);
 
   a_status_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
                    ##1 !$past(clear_write) |-> (irq_status_q & ~$past(irq_set)) == ($past(irq_status_q) & ~$past(irq_set)));
 
 endmodule

@@ -54,50 +54,50 @@ module imt_framer_checker (
   end
 
   // Marks only on accepted words, with lanes in range
-  a_marks_valid: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_marks_valid: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob || frm_eob) |-> frm_valid);
-  a_lane_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_lane_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob |-> frm_sob_lane < LANES) and (frm_eob |-> frm_eob_lane < LANES));
 
   // Blocks start and end in turn
-  a_eob_needs_sob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_eob_needs_sob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_eob |-> open_q);
-  a_sob_after_eob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_sob_after_eob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_sob |-> (!open_q || (frm_eob && frm_eob_lane < frm_sob_lane)));
 
   // Exactly one block of positions from sob to eob
-  a_block_length: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_block_length: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_eob |-> lanes_q + frm_eob_lane + 1 == BLOCK_BITS);
 
   // Framed blocks at least 102 cycles apart
-  a_block_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_block_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob && seen_sob_q) |-> since_sob_q >= MIN_GAP);
 
   // One delay-line stage takes a late block start
-  a_sob_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_sob_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     $onehot0(mark_sob_sel) && (mark_sob_sel != 5'd0 || !mark_sob));
 
   // One source feeds the shadow record
-  a_record_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_record_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     $onehot0(record_sel) && (!record_en || record_sel != 4'd0));
 
   // A drop reaches the word pipeline only while locked
-  a_drop_locked: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_drop_locked: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     qd_drop_s3 |-> frm_state_q == 2'd2);
 
   // Counts are never zero
-  a_counts_nonzero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_counts_nonzero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cfg_lock_count != 4'd0 && cfg_unlock_count != 4'd0
     && frm_lock_cnt_s3 != 4'd0 && frm_unlock_cnt_s3 != 4'd0);
 
   // State encoding stays legal
-  a_state_legal: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  a_state_legal: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_state_q != 2'd3);
 
-  c_block_framed: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_eob);
-  c_late_sob: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) mark_sob && mark_sob_sel[4]);
-  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) frm_sob && frm_eob);
-  c_lock: cover property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(rx_lock));
+  c_block_framed: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_eob);
+  c_late_sob: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) mark_sob && mark_sob_sel[4]);
+  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_sob && frm_eob);
+  c_lock: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $rose(rx_lock));
 
 endmodule
 

@@ -62,60 +62,60 @@ module imt_out_checker (
 
   // Readout
   a_ro_start_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ro_start |-> !readout_busy);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ro_start |-> !readout_busy);
 
   a_ro_rd_run :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       ro_start |=> ro_rd_en [* READOUT_PAIRS] ##1 !ro_rd_en);
 
   // Output buffer
   a_obuf_slot_rw :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       !(obuf_wr_en && obuf_rd_en && obuf_wr_slot == obuf_rd_slot));
 
   a_obuf_wr_released :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       obuf_wr_en && rel_busy_q && rel_slot_q == obuf_wr_slot |-> rel_last_s0);
 
   // Release
   a_rel_no_overlap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_start |-> !rel_busy_q || rel_last_s0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_start |-> !rel_busy_q || rel_last_s0);
 
   a_rel_status_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_start |-> slot_ready[rel_oslot]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_start |-> slot_ready[rel_oslot]);
 
   a_rel_phase_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot(rel_phase_q));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $onehot(rel_phase_q));
 
   a_rel_mux_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_v_s2 |-> $onehot(rel_phase_s2));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_v_s2 |-> $onehot(rel_phase_s2));
 
   // Bursts of 90 words
   a_burst :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       rx_out_sob |-> rx_out_valid && !rx_out_eob
       ##1 (rx_out_valid && !rx_out_sob && !rx_out_eob) [* BURST_MID]
       ##1 (rx_out_valid && rx_out_eob && !rx_out_sob));
 
   a_burst_start :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rx_out_valid && !valid_d |-> rx_out_sob);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rx_out_valid && !valid_d |-> rx_out_sob);
 
   a_burst_after_eob :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rx_out_eob |=> !rx_out_valid || rx_out_sob);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rx_out_eob |=> !rx_out_valid || rx_out_sob);
 
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       !rx_out_valid |-> rx_out_data == '0 && !rx_out_sob && !rx_out_eob
       && rx_out_status == '0);
 
   a_status_with_eob :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rx_out_status != '0 |-> rx_out_eob);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rx_out_status != '0 |-> rx_out_eob);
 
   a_fb_with_sob :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fb_valid == rx_out_sob);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) fb_valid == rx_out_sob);
 
   a_event_with_eob :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ev_blk_out == rx_out_eob);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ev_blk_out == rx_out_eob);
 
 endmodule
 

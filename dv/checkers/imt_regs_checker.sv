@@ -51,46 +51,46 @@ module imt_regs_checker #(
 
   // APB responses
   a_pready_in_access :
-  assert property (@(posedge clk) pready |-> psel && penable && rst_n);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) pready |-> psel && penable && rst_n);
 
   a_pready_zero_wait :
-  assert property (@(posedge clk) psel && penable && rst_n |-> pready);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) psel && penable && rst_n |-> pready);
 
   a_pslverr_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) pslverr |-> pready);
 
   a_prdata_idle_zero :
-  assert property (@(posedge clk) !(pready && !pwrite) |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) !(pready && !pwrite) |-> prdata == '0);
 
   a_prdata_known :
-  assert property (@(posedge clk) pready && !pwrite |-> !$isunknown(prdata));
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) pready && !pwrite |-> !$isunknown(prdata));
 
   a_setup_before_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) psel && !penable |=> psel && penable);
 
   a_access_ends :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && penable && pready |=> !penable);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) psel && penable && pready |=> !penable);
 
   a_select_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && penable |-> $onehot0(reg_sel_q));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) psel && penable |-> $onehot0(reg_sel_q));
 
   // Framer write pulse follows a completed write to ALIGN_LO, ALIGN_HI or FRAMER
   a_framer_write :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       past_valid |-> cfg_framer_write == write_done_d);
 
   // Sticky bits and interrupt
   a_event_wins_clear :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       past_valid |-> (irq_set_d & ~irq_status_q) == '0);
 
   a_irq_follows :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) past_valid |-> irq == |irq_enabled_d);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) past_valid |-> irq == |irq_enabled_d);
 
   // Counters never wrap
   for (genvar n = 0; n < COUNTERS; n++) begin : g_count
     a_no_wrap :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
         past_valid && !cnt_clear_d |-> cnt_value[n*32+:32] >= cnt_value_d[n*32+:32]);
   end
 

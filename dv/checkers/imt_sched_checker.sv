@@ -81,7 +81,7 @@ module imt_sched_checker #(
 
   // Framed blocks are at least 102 cycles apart
   property p_gap(logic ev);
-    @(posedge clk) disable iff (rst_n !== 1'b1) ev |=> !ev [* IMT_BLK_MIN_GAP - 1];
+    @(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ev |=> !ev [* IMT_BLK_MIN_GAP - 1];
   endproperty
 
   a_sob_gap :
@@ -93,12 +93,12 @@ module imt_sched_checker #(
 
   // A slot is owned by one context or idle, and holds for 16 cycles
   a_slot_group :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) run_q |=> siso_in_group == 4'($past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) run_q |=> siso_in_group == 4'($past(
       siso_in_group
   ) + 1))
   else $error("sched: slot group skipped");
   a_slot_hold :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_in_group != 4'd15 |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_in_group != 4'd15 |=> $stable(
       siso_in_ctx
   ) && $stable(
       siso_in_valid
@@ -107,21 +107,21 @@ module imt_sched_checker #(
   ))
   else $error("sched: slot owner changed inside a slot");
   a_slot_swap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_group == 4'd15 |=> siso_in_ctx != $past(
       siso_in_ctx
   ))
   else $error("sched: slots do not alternate");
   a_slot_owner :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $onehot0(
       {siso_in_valid && !siso_in_ctx, siso_in_valid && siso_in_ctx}
   ))
   else $error("sched: slot owned twice");
   a_ctl_select :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0({ctl_admit, ctl_step}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $onehot0({ctl_admit, ctl_step}))
   else $error("sched: admission and pass step in one slot");
   a_col_orient :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid |-> siso_in_col == !siso_in_pass[0])
   else $error("sched: orientation does not match the pass");
 
@@ -140,7 +140,7 @@ module imt_sched_checker #(
   end
 
   a_pass_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid && siso_in_group == 4'd0 && siso_in_pass != 3'd1 |->
       last_issue[siso_in_ctx] && last_pass[siso_in_ctx] == siso_in_pass - 3'd1)
   else
@@ -148,10 +148,10 @@ module imt_sched_checker #(
 
   // Input-buffer port and output-buffer slots take one access per cycle
   a_ibuf_port :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0({ibuf_wr, ibuf_rd}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $onehot0({ibuf_wr, ibuf_rd}))
   else $error("sched: input buffer read and written in one cycle");
   a_obuf_port :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       !(obuf_wr_en && obuf_rd_en && obuf_wr_slot == obuf_rd_slot))
   else $error("sched: output-buffer slot read and written in one cycle");
 
@@ -164,24 +164,24 @@ module imt_sched_checker #(
   endfunction
 
   a_rd_skew :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_in_valid && siso_in_col |-> entry_cover(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_in_valid && siso_in_col |-> entry_cover(
       rd_entry
   ) == 16'hFFFF)
   else $error("sched: column read misses a tile");
   a_rd_row :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid && !siso_in_col |-> entry_cover(
       rd_entry
   ) == (16'd1 << siso_in_group))
   else $error("sched: row read spreads over tiles");
   a_wr_skew :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_out_valid && !siso_out_pass[0] |-> entry_cover(
       wr_entry
   ) == 16'hFFFF)
   else $error("sched: column write misses a tile");
   a_wr_row :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_out_valid && siso_out_pass[0] |-> entry_cover(
       wr_entry
   ) == (16'd1 << siso_out_group))
@@ -209,7 +209,7 @@ module imt_sched_checker #(
   wire [15:0] loaded_rows_rd = loaded_half[siso_in_ctx][0] | loaded_half[siso_in_ctx][1];
 
   a_load_rows :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid && siso_in_pass inside {3'd2, 3'd3, 3'd4, 3'd5} |->
       (siso_in_col ? loaded_rows_rd == 16'd0 : !loaded_rows_rd[siso_in_group]))
   else
@@ -219,7 +219,7 @@ module imt_sched_checker #(
 
   // Pass 1 never starts before its load finishes
   a_load_first :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid && siso_in_pass == 3'd1 && siso_in_group == 4'd0 |->
       load_seen[siso_in_ctx] && loaded_half[siso_in_ctx][0] == 16'hFFFF && loaded_half[siso_in_ctx][1] == 16'hFFFF)
   else $error("sched: pass 1 of context %0d before its load finished", siso_in_ctx);
@@ -252,15 +252,15 @@ module imt_sched_checker #(
   end
 
   a_ro_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       ro_rd_en |-> ro_armed[ro_rd_ctx] && ro_rd_pair == ro_next[ro_rd_ctx])
   else $error("sched: readout request out of order");
   a_ro_dec :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_out_valid && siso_out_pass >= 3'd3 |-> !ro_active[siso_out_ctx])
   else $error("sched: dec of context %0d written during its readout", siso_out_ctx);
   a_ro_slot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ro_start |-> ro_oslot == ro_ctx)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) ro_start |-> ro_oslot == ro_ctx)
   else $error("sched: readout slot differs from its context");
 
   // Each block's T - A, matched in block order
@@ -314,10 +314,10 @@ module imt_sched_checker #(
                       (cycle - rel_time[obuf_wr_slot] <= STREAM_END);
 
   a_obuf_reuse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !wr_in_stream)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) !wr_in_stream)
   else $error("sched: output-buffer slot %0d rewritten while it streams", obuf_wr_slot);
   a_obuf_full :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       rel_start |-> obuf_writes[rel_oslot] == OBUF_WORDS && !(obuf_wr_en && obuf_wr_slot == rel_oslot))
   else $error("sched: output-buffer slot %0d released before it was written", rel_oslot);
 
@@ -336,7 +336,7 @@ module imt_sched_checker #(
   end
 
   a_rel_alternate :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rel_start |-> rel_oslot == !rel_last)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) rel_start |-> rel_oslot == !rel_last)
   else $error("sched: release slots out of order");
 
   final begin

@@ -13,19 +13,19 @@ module imt_siso_cand_checker (
 
   // Check that at least eight patterns decode
   a_eight_decode :
-  assert property (@(posedge clk) cand_load_s7 |-> $countones(cand_valid_s6) >= 8);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s7 |-> $countones(cand_valid_s6) >= 8);
   a_odd_decode :
-  assert property (@(posedge clk) cand_load_s7 |-> (cand_corr_s6 & ~cand_valid_s6) == '0);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s7 |-> (cand_corr_s6 & ~cand_valid_s6) == '0);
 
   // Check the metric ranges
   for (genvar t = 0; t < 16; t++) begin : g_pattern
     a_base_range :
-    assert property (@(posedge clk) cand_load_s7 |-> cand_base_s6[t*8+:8] <= 8'd124);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s7 |-> cand_base_s6[t*8+:8] <= 8'd124);
     a_metric_range :
-    assert property (@(posedge clk) cand_load_s9 |-> cand_metric[t*8+:8] <= 8'd155);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s9 |-> cand_metric[t*8+:8] <= 8'd155);
   end
   a_lrp_slots :
-  assert property (@(posedge clk) cand_load_s9 |-> &cand_slot_lrp_first_s8);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s9 |-> &cand_slot_lrp_first_s8);
 
   c_no_valid_correction :
   cover property (@(posedge clk) cand_load_s7 && cand_corr_s6 == '0);

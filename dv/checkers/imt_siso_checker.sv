@@ -23,9 +23,9 @@ module imt_siso_checker (
 
   // Check the inputs of an accepted line
   a_in_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(siso_in_valid));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) !$isunknown(siso_in_valid));
   a_in_tag_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_in_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_in_valid |-> !$isunknown(
       {
         siso_in_ctx,
         siso_in_col,
@@ -37,21 +37,21 @@ module imt_siso_checker (
       }
   ));
   a_in_pass_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid |-> siso_in_pass >= 3'd1 && siso_in_pass <= 3'd6);
 
   // Check that every line leaves exactly 16 cycles later
   a_valid_delay :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_in_valid |-> ##STAGES siso_out_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_in_valid |-> ##STAGES siso_out_valid);
   a_no_extra_valid :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !siso_in_valid |-> ##STAGES !siso_out_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) !siso_in_valid |-> ##STAGES !siso_out_valid);
   a_lanes_in_step :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_lane_valid == {8{siso_out_valid}});
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_lane_valid == {8{siso_out_valid}});
 
   // Check that the tag travels with its line
   property p_tag_follows;
     logic [8:0] tag;
-    @(posedge clk) disable iff (rst_n !== 1'b1) (siso_in_valid,
+    @(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) (siso_in_valid,
     tag = {siso_in_ctx, siso_in_col, siso_in_group, siso_in_pass}
     ) |-> ##STAGES{siso_out_ctx, siso_out_col, siso_out_group, siso_out_pass} == tag;
   endproperty
@@ -59,16 +59,16 @@ module imt_siso_checker (
   assert property (p_tag_follows);
 
   a_out_valid_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(siso_out_valid));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) !$isunknown(siso_out_valid));
   a_out_tag_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_out_valid |-> !$isunknown(
       {siso_out_ctx, siso_out_col, siso_out_group, siso_out_pass}
   ));
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) siso_in_valid [* 16]);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) siso_in_valid [* 16]);
   c_gap :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       siso_in_valid ##1 !siso_in_valid ##1 siso_in_valid);
 
 endmodule

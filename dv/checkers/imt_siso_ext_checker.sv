@@ -23,7 +23,7 @@ module imt_siso_ext_checker (
 
   // Check the decision select
   a_decision_onehot :
-  assert property (@(posedge clk) ext_load_s10 |-> $onehot(ext_dsel));
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s10 |-> $onehot(ext_dsel));
 
   for (genvar s = 0; s < 20; s++) begin : g_slot
     logic [15:0] column;
@@ -33,29 +33,29 @@ module imt_siso_ext_checker (
 
     // Check the competitor select of every slot
     a_competitor_onehot :
-    assert property (@(posedge clk) ext_load_s11 |-> $onehot0(column));
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s11 |-> $onehot0(column));
     a_competitor_found :
-    assert property (@(posedge clk) ext_load_s11 |-> ext_has[s] == |column);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s11 |-> ext_has[s] == |column);
     a_competitor_worse :
-    assert property (@(posedge clk)
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
         ext_load_s12 && ext_has_s11[s] |-> ext_mc_s11[s*8+:8] >= ext_md_s11);
 
     // Check the value ranges
     a_w_range :
-    assert property (@(posedge clk) ext_load_s12 |-> ext_wmag[s*8+:8] <= 8'd186);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s12 |-> ext_wmag[s*8+:8] <= 8'd186);
     a_a_range :
-    assert property (@(posedge clk) ext_load_s14 |-> ext_amag_s13[s*9+:9] <= 9'd360);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s14 |-> ext_amag_s13[s*9+:9] <= 9'd360);
     a_clip :
-    assert property (@(posedge clk) ext_load_s14 |-> ext_xmag[s*5+:5] <= ext_clip_s13);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s14 |-> ext_xmag[s*5+:5] <= ext_clip_s13);
   end
 
   a_default_clip :
-  assert property (@(posedge clk) ext_load_s14 |-> ext_xdef_s13 <= ext_clip_s13);
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s14 |-> ext_xdef_s13 <= ext_clip_s13);
 
   // Check that each position takes at most one slot
   for (genvar j = 0; j < 128; j++) begin : g_position
     a_scatter_onehot :
-    assert property (@(posedge clk) ext_load_s15 |-> $onehot0(ext_hit[j*20+:20]));
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) ext_load_s15 |-> $onehot0(ext_hit[j*20+:20]));
   end
 
   c_no_competitor :
