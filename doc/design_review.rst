@@ -1,0 +1,110 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who worked concrete cases
+through it, and again later by a second review of the plan against the
+requirements. Each finding below holds for the plan as it stood. The fix is in
+the design and in this specification, and the test or run named in the last
+column fails without it. Tests are named as in ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR1
+     - An encoder of one row per cycle falls 17.6 cycles behind per block, so
+       tx_out gaps or tx_in_ready throttles below 90 words per block.
+     - High
+     - Two rows encoded per cycle, column encoders take two rows a cycle,
+       parity rows pushed two at a time, a row FIFO of 12 rows.
+     - ``tx`` (200 full-rate blocks, tx_out_valid every cycle, 90 words per
+       block), ``top_long``
+   * - DR2
+     - A wholly erased or all-zero-LLR block decodes to the all-zero codeword
+       and is reported clean with a zero payload.
+     - High
+     - Clean also needs the decoded alignment field and no low-confidence
+       flag. A block is low-confidence when its mean is below FLOOR or its
+       erased positions exceed ERASE_LIMIT.
+     - ``top_review``, ``out``, ``cond``
+   * - DR3
+     - With LOCK_COUNT 1, a match inside a lock-lost block frames a second
+       block on top of it, so two blocks share buffers and releases overlap.
+     - High
+     - Framed blocks never overlap. A lock reached inside a block frames from
+       the next block on. Counts are at least 1. The block gap is asserted.
+     - ``top_review``, ``framer``, framer checker ``a_block_gap``
+   * - DR4
+     - Hard decisions taken from the conditioned value make erased negative
+       LLRs decide 0, so the corrected count exceeds the distance from the
+       input hard decisions.
+     - Medium
+     - C keeps the raw input sign with a zero magnitude, and h is that sign.
+     - ``top_review``, ``cond``
+   * - DR5
+     - presetn alone in mid-block changed the gain and tables asynchronously
+       and partway through a block.
+     - Medium
+     - Every setting is sampled once per block at its start cycle, and each
+       reset is synchronized on both edges.
+     - ``top_review``, ``top_resets``, ``regs``
+   * - DR6
+     - The release delay had no upper bound, so block b+2's readout could
+       overwrite the output-buffer slot that block b still streams.
+     - Medium
+     - Both bounds derived (304 to 323 cycles), L_REL = 316, each bound and
+       the slot reuse asserted.
+     - ``iter_ctl`` (all 32 phases of the slot grid), schedule checker
+       ``a_obuf_reuse``
+   * - DR7
+     - A 2,000-block run and a full competitor search could exceed the
+       simulation budget.
+     - Medium
+     - Long runs use a clean channel and compare payloads. The model searches
+       competitors at the at most 20 positions where candidates differ.
+     - Simulation speed and CI time in the README
+   * - DR8
+     - The working blocks and the SISO are far past one layout run.
+     - Medium
+     - Full-design synthesis and timing. Layout unit by unit, with one SISO
+       lane and one working-block bank as modules of their own.
+     - ``make synth``, layout settings in ``syn/pnr``
+   * - R2-1
+     - An all-zero payload makes column-parity rows 120, 124 and 127 copy
+       row 0, so the framer can lock on a parity row and never leave it.
+     - High
+     - Quality drop: FAIL_LIMIT released blocks of the current lock with a
+       matching marker that are uncorrectable or fail the alignment check
+       drop lock, and the hunt restarts at the next match after the rejected
+       block's start. Counting only uncorrectable blocks was not enough,
+       because a block framed at a parity row can decode to a codeword.
+     - ``top_review2`` (all-zero payload from every ninth starting row),
+       ``framer``
+   * - R2-2
+     - A framer already hunting kept the alignment word it captured, so a
+       word programmed after power-up was never found.
+     - High
+     - While not locked the framer takes the register values in every
+       evaluation, and a write to ALIGN or FRAMER clears its candidate.
+     - ``top_review2``, ``framer``
+   * - R2-3
+     - One transmit underrun shifted every later payload word by one slot,
+       and the receiver reported the shifted blocks clean.
+     - High
+     - New input tx_in_sob. After an underrun, a sync error or a reset the
+       transmitter sends zeros and discards words until a word with
+       tx_in_sob, which it holds for slot 0 of the next block.
+     - ``tx``, ``top_review2``
+   * - D1
+     - A framer marker split across two words by a long valid gap is found
+       only after the block's first word has left the fixed delay line.
+     - Low
+     - Such a block is not framed when it is the one that completes the lock
+       (the words are more than FRM_SPLIT_MAX cycles apart), and framing
+       starts with the next block. Locked framing does not depend on it.
+     - ``framer``

@@ -1,0 +1,10 @@
++incdir+rtl/include
++incdir+dv/model
++incdir+dv/tb
+-f rtl/imt_top.f
+-f dv/flists/checkers.f
+dv/model/imt_model_pkg.sv
+dv/tb/imt_top_model_pkg.sv
+dv/tb/imt_tb_pkg.sv
+dv/tb/imt_top_if.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,89 @@
+// APB3 driver and monitor
+
+class imt_apb_request;
+  bit         write;
+  bit [11:0]  address;
+  bit [31:0]  data;
+  int         at_cycle;
+  bit         done;
+  int         done_cycle;
+  bit [31:0]  read_data;
+  bit         error;
+endclass
+
+class imt_apb_agent;
+  virtual imt_top_if vif;
+  imt_apb_request    queue [$];
+  imt_apb_request    active;
+  int                phase;
+  int                late;
+
+  function new(virtual imt_top_if vif);
+    this.vif = vif;
+  endfunction
+
+  function imt_apb_request post(bit write, bit [11:0] address, bit [31:0] data, int at_cycle = -1);
+    imt_apb_request r;
+    r = new();
+    r.write = write;
+    r.address = address;
+    r.data = data;
+    r.at_cycle = at_cycle;
+    queue.push_back(r);
+    return r;
+  endfunction
+
+  task write(bit [11:0] address, bit [31:0] data);
+    imt_apb_request r;
+    r = post(1, address, data);
+    wait (r.done);
+  endtask
+
+  task read(bit [11:0] address, output bit [31:0] data);
+    imt_apb_request r;
+    r = post(0, address, 0);
+    wait (r.done);
+    data = r.read_data;
+  endtask
+
+  // Finish the access phase seen at this edge
+  function imt_apb_request observe(int cycle);
+    if (active == null || phase != 2) return null;
+    if (!(vif.mon.psel && vif.mon.penable && vif.mon.pready)) return null;
+    active.read_data = vif.mon.prdata;
+    active.error = vif.mon.pslverr;
+    active.done_cycle = cycle;
+    if (active.at_cycle >= 0 && active.at_cycle != cycle) late++;
+    return active;
+  endfunction
+
+  // Drive the bus for the next cycle
+  function void drive(int next_cycle);
+    if (phase == 2 && active.done_cycle != 0 && active.done == 0) begin
+      active.done = 1;
+      active = null;
+      phase = 0;
+    end
+    if (phase == 1) begin
+      vif.penable = 1;
+      phase = 2;
+      return;
+    end
+    if (phase == 2) return;
+    if (queue.size() > 0 && (queue[0].at_cycle < 0 || queue[0].at_cycle - 1 <= next_cycle)) begin
+      active = queue.pop_front();
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = active.write;
+      vif.paddr = active.address;
+      vif.pwdata = active.write ? active.data : $urandom;
+      phase = 1;
+      return;
+    end
+    vif.psel = 0;
+    vif.penable = 0;
+    vif.pwrite = $urandom_range(0, 1);
+    vif.paddr = $urandom;
+    vif.pwdata = $urandom;
+  endfunction
+endclass

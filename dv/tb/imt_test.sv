@@ -1,0 +1,679 @@
+// Top-level tests
+
+class imt_test;
+  virtual imt_top_if vif;
+  imt_env            env;
+  string             name;
+  bit                model_only;
+  imt_rx_block       all_blocks [$];
+
+  function new(virtual imt_top_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    int cycles;
+    if (!$value$plusargs("test=%s", name)) name = "top_smoke";
+    model_only = $test$plusargs("model_only");
+    env = new(vif);
+    env.test_name = name;
+    env.model_only = model_only;
+    if ($value$plusargs("watchdog=%d", cycles)) env.watchdog = cycles;
+    $display("test %0s starting", name);
+
+    // Start with every domain in reset
+    vif.presetn = 0;
+    vif.rx_rst_n = 0;
+    vif.tx_rst_n = 0;
+    vif.psel = 0;
+    vif.penable = 0;
+    vif.rx_in_valid = 0;
+    vif.tx_in_valid = 0;
+    fork
+      env.run();
+    join_none
+    env.wait_cycles(6);
+    for (int d = 0; d < 3; d++) env.pin_low[d] = 0;
+    env.wait_cycles(4);
+
+    case (name)
+      "top_smoke":   smoke();
+      "top_noisy":   noisy();
+      "top_random":  random_run();
+      "top_corners": corners();
+      "top_review":  review();
+      "top_review2": review2();
+      "top_resets":  resets();
+      "top_regs":    regs_test();
+      "top_long":    long_run();
+      "top_erasure": erasure();
+      "top_latency": latency();
+      default: env.fail($sformatf("unknown test %0s", name));
+    endcase
+    env.report_end();
+  endtask
+
+  // Common pieces
+
+  function imt_block_spec spec(real sigma = 0.0);
+    imt_block_spec s;
+    s = new();
+    s.payload = imt_block_spec::random_payload();
+    s.align = env.regs.align;
+    s.sigma = sigma;
+    return s;
+  endfunction
+
+  function void add_blocks(imt_stream st, int count, real sigma = 0.0);
+    for (int i = 0; i < count; i++) void'(st.add_block(spec(sigma)));
+  endfunction
+
+  task play(imt_stream st, int delay = 3);
+    if (st.entry_valid.size() == 0) st.pack();
+    foreach (st.blocks[i]) env.add_source_payload(st.blocks[i].payload);
+    env.rxd.play(st, env.cycle + delay);
+  endtask
+
+  // Wait for the stream to end and every expected block to stream out
+  task drain(int extra = 40);
+    while (!env.rxd.finished()) env.wait_cycles(16);
+    env.wait_cycles(420);
+    while (env.rx.outputs.size() > 0) env.wait_cycles(16);
+    env.wait_cycles(extra);
+  endtask
+
+  task require(string point, int minimum = 1);
+    int seen;
+    seen = imt_cover::count(point);
+    $display("cover %0s: %0d", point, seen);
+    if (seen < minimum) env.fail($sformatf("cover point %0s hit %0d times, needs %0d", point, seen, minimum));
+  endtask
+
+  // Model-only runs have no transmitter, so the clean stream must decode clean in the model
+  task check_model_clean();
+    if (model_only && env.blocks_clean != env.blocks_out)
+      env.fail($sformatf("model: %0d of %0d clean-channel blocks not clean", env.blocks_out - env.blocks_clean, env.blocks_out));
+  endtask
+
+  task require_blocks(int minimum);
+    if (env.blocks_out < minimum) env.fail($sformatf("%0d blocks out, needs %0d", env.blocks_out, minimum));
+  endtask
+
+  task require_latency();
+    if (env.blocks_out > 0 && (env.latency_min != IMT_L_REL || env.latency_max != IMT_L_REL))
+      env.fail($sformatf("latency from last bit %0d..%0d, expected %0d", env.latency_min, env.latency_max, IMT_L_REL));
+  endtask
+
+  task progress(string what);
+    $display("cycle %0d: %0s (blocks out %0d, errors %0d)", env.cycle, what, env.blocks_out, env.errors);
+  endtask
+
+  task write(bit [11:0] address, bit [31:0] data);
+    env.apb.write(address, data);
+  endtask
+
+  function bit [31:0] framer_value(int threshold, int lock_count, int unlock_count, int fail_limit);
+    return {12'd0, 4'(fail_limit), 4'(unlock_count), 4'(lock_count), 2'd0, 6'(threshold)};
+  endfunction
+
+  function bit [31:0] cond_value(int gain, int floor_value, int erase_limit);
+    return {1'b0, 15'(erase_limit), 4'd0, 4'(floor_value), 3'd0, 5'(gain)};
+  endfunction
+
+  // Random non-default tables and gain
+  task random_tables();
+    for (int i = 0; i < 16; i++)
+      if ($urandom_range(0, 3) == 0) write(12'h100 + 4 * i, {19'd0, 5'($urandom_range(8, 24)), 3'd0, 5'($urandom_range(4, 31))});
+    for (int m = 0; m < 5; m++) begin
+      if ($urandom_range(0, 1)) write(12'h140 + 4 * m, $urandom_range(4, 16));
+      if ($urandom_range(0, 1)) write(12'h160 + 4 * m, $urandom_range(4, 24));
+    end
+  endtask
+
+  // Tests
+
+  task smoke();
+    env.src.enabled = 1;
+    env.rxd.loopback = 1;
+    progress("loopback on a clean channel");
+    while (env.blocks_out < 5) env.wait_cycles(64);
+    env.src.enabled = 0;
+    env.wait_cycles(200);
+    require_latency();
+    if (env.blocks_clean != env.blocks_out) env.fail("a clean-channel block was not clean");
+    require("clean", 5);
+    env.check_counters();
+  endtask
+
+  task noisy();
+    imt_stream st;
+    real ebn0;
+    if (!$value$plusargs("ebn0=%f", ebn0)) ebn0 = 5.5;
+    st = new();
+    st.add_noise($urandom_range(0, 159));
+    add_blocks(st, 36, imt_channel::sigma_of(ebn0));
+    progress($sformatf("36 blocks at Eb/N0 %0.2f dB", ebn0));
+    play(st);
+    drain();
+    require_blocks(30);
+    require("corrected", 30);
+    require_latency();
+    env.check_counters();
+  endtask
+
+  task long_run();
+    int blocks;
+    int setting;
+    int framed;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 2000;
+    if (!$value$plusargs("settings=%d", setting)) setting = 0;
+    env.match_sent = 1;
+    env.rx.decode_enable = 0;
+    env.watchdog = 120 * blocks + 20000;
+    case (setting)
+      1: begin
+        random_tables();
+        write(12'h014, cond_value(12, 1, 2048));
+      end
+      2: write(12'h004, 0);
+      3: write(12'h010, framer_value(8, 1, 1, 0));
+      4: write(12'h010, framer_value(4, 15, 15, 15));
+      default: ;
+    endcase
+    progress($sformatf("%0d blocks at full rate, settings %0d", blocks, setting));
+    env.src.enabled = 1;
+    env.rxd.loopback = 1;
+    while (env.blocks_out < blocks) begin
+      env.wait_cycles(1024);
+      if (env.cycle % 20480 < 1024) progress("running");
+    end
+
+    // Keep the line running until every block framed so far has come out
+    framed = env.rx.framed;
+    while (env.blocks_out < framed) env.wait_cycles(16);
+    $display("long: %0d blocks framed, %0d released, %0d matched to consecutive transmitted blocks",
+             framed, env.blocks_out, env.blocks_matched);
+    if (env.blocks_out != framed) env.fail($sformatf("%0d blocks framed but %0d released", framed, env.blocks_out));
+    if (env.blocks_matched != env.blocks_out) env.fail("an output block does not match its transmitted block");
+    if (env.blocks_clean != env.blocks_out) env.fail("a clean-channel block was not clean");
+    if (env.tx.underruns != 0) env.fail("the full-rate source underran");
+    if (env.tx.checked_blocks < env.blocks_out) env.fail("fewer coded blocks checked than blocks released");
+    require_blocks(blocks);
+    require_latency();
+  endtask
+
+  task erasure();
+    imt_stream st;
+    st = new();
+    st.add_noise($urandom_range(0, 159));
+    for (int i = 0; i < 24; i++) begin
+      imt_block_spec s;
+      int length;
+      s = spec();
+      length = $urandom_range(1, 256);
+      s.erase_first.push_back($urandom_range(0, 16384 - length));
+      s.erase_length.push_back(length);
+      void'(st.add_block(s));
+    end
+    progress("24 clean blocks, one erasure burst of up to 256 bits each");
+    play(st);
+    drain();
+    require_blocks(20);
+    require("erase_flags", 20);
+    if (env.blocks_clean != env.blocks_out)
+      env.fail($sformatf("%0d of %0d blocks with one burst were not clean", env.blocks_out - env.blocks_clean, env.blocks_out));
+  endtask
+
+  task latency();
+    for (int run = 0; run < 3; run++) begin
+      imt_stream st;
+      st = new();
+      st.add_noise($urandom_range(0, 159) + 160 * run);
+      add_blocks(st, 8);
+      progress($sformatf("gap-free stream %0d", run));
+      play(st);
+      drain();
+      fork
+        env.reset_pulse(1, 3);
+      join
+      env.wait_cycles(6);
+    end
+    $display("latency: from last bit %0d..%0d cycles, from first bit %0d..%0d cycles", env.latency_min, env.latency_max,
+             env.first_min, env.first_max);
+    require_latency();
+    if (env.first_max > 480) env.fail($sformatf("first-bit latency %0d above 480", env.first_max));
+    require_blocks(12);
+  endtask
+
+  // Stream with a slip after block k, optionally with events at the fifth miss
+  function int slip_after(imt_stream st, int k, int lanes);
+    int position;
+    position = st.block_start[k] + 8000;
+    st.slip(position, lanes);
+    return position;
+  endfunction
+
+  task corners();
+    imt_stream st;
+    imt_block_spec s;
+    int lock_grid;
+    int miss_word;
+    int entry;
+    int at;
+    st = new();
+    st.add_noise(37);
+
+    // Copy of the alignment word in the payload during acquisition
+    s = spec();
+    s.add_false_marker(5, 20);
+    void'(st.add_block(s));
+    s = spec();
+    s.add_false_marker(77, 3);
+    void'(st.add_block(s));
+    add_blocks(st, 5);
+
+    // Start after the first true marker so that the copy is found first
+    st.slip(0, -137);
+
+    // Tied reliabilities and the most negative code
+    for (int i = 0; i < 3; i++) begin
+      s = spec();
+      void'(st.add_block(s));
+      for (int r = 0; r < 128; r += 3) begin
+        int base;
+        base = st.block_start[st.block_start.size()-1] + 128 * r;
+        for (int t = 0; t < 6; t++) begin
+          int c;
+          bit bitv;
+          c = (r * 7 + t * 19) % 128;
+          bitv = st.llr[base + c][4];
+          st.llr[base + c] = (t < 2) ? (bitv ? 5'd1 : 5'h1f) : (bitv ? 5'h1f : 5'd1);
+        end
+        st.llr[base + (r * 5) % 128] = st.llr[base + (r * 5) % 128][4] ? 5'b10000 : 5'd15;
+        if (r % 9 == 0) st.llr[base + (r * 11 + 3) % 128] = st.llr[base + (r * 11 + 3) % 128][4] ? 5'd2 : 5'b10000;
+      end
+    end
+    add_blocks(st, 2);
+
+    // Lock lost mid-block, regained at a new offset; the fifth miss meets an erasure and a table write
+    lock_grid = st.block_start[st.block_start.size()-1];
+    void'(slip_after(st, st.block_start.size() - 1, -53));
+    add_blocks(st, 9);
+    miss_word = (lock_grid + 5 * 16384 + 63) / 160;
+    for (int i = 0; i < 160; i++) st.erase[160 * miss_word + i] = (i < 40);
+    st.pack();
+    entry = st.entry_of(160 * miss_word);
+    play(st, 3);
+    at = env.rxd.entry_cycle(entry);
+    progress($sformatf("table write, erasure and fifth miss at cycle %0d", at));
+    void'(env.apb.post(1, 12'h104, {19'd0, 5'd12, 3'd0, 5'd20}, at));
+    drain();
+    require("lock", 2);
+    require("lock_lost_by_misses");
+    require("tie_least_reliable");
+    require("llr_most_negative");
+    require("verify_miss");
+    require("erase_flags");
+    if (env.apb.late != 0) env.fail("a timed register write missed its cycle");
+    require_latency();
+    env.check_counters();
+  endtask
+
+  task review();
+    imt_stream st;
+    imt_block_spec s;
+    imt_apb_request first_access;
+    int start;
+    bit [31:0] value;
+    st = new();
+    st.add_noise(11);
+    add_blocks(st, 4);
+
+    // DR2: wholly erased, all-zero and over-limit erasure blocks
+    s = spec();
+    s.erase_all = 1;
+    void'(st.add_block(s));
+    s = spec();
+    s.zero_llr = 1;
+    void'(st.add_block(s));
+    s = spec();
+    s.erase_first.push_back(3000);
+    s.erase_length.push_back(2400);
+    void'(st.add_block(s));
+
+    // DR4: an erase group over negative LLRs in a clean block
+    s = spec();
+    start = st.add_block(s);
+    for (int i = 0; i < 128 * 8; i++) if (st.llr[start + 2000 + i][4]) st.erase[start + 2000 + i] = 1;
+    add_blocks(st, 2);
+    progress("DR2 and DR4 blocks");
+    play(st);
+    drain();
+
+    // DR4: a gain that rounds small negatives to zero
+    write(12'h014, cond_value(3, 1, 2048));
+    st = new();
+    st.add_noise(90);
+    for (int i = 0; i < 6; i++) begin
+      s = spec();
+      s.scale = 6;
+      start = st.add_block(s);
+      for (int k = 0; k < 16384; k += 37) if (st.llr[start + k][4]) st.llr[start + k] = 5'h1f;
+    end
+    progress("DR4 gain 3 blocks");
+    play(st);
+    drain();
+    write(12'h014, cond_value(8, 1, 2048));
+
+    // DR3: lock count 1 and 15, slip inside a block, new marker inside the lock-lost block
+    for (int i = 0; i < 2; i++) begin
+      int count;
+      count = (i == 0) ? 1 : 15;
+      env.reset_pulse(1, 3);
+      env.wait_cycles(4);
+      write(12'h010, framer_value(8, count, 1, 4));
+      st = new();
+      st.add_noise(21 + 50 * i);
+      add_blocks(st, count + 3);
+      void'(slip_after(st, st.block_start.size() - 1, 71));
+      add_blocks(st, count + 4);
+      progress($sformatf("DR3 lock count %0d", count));
+      play(st);
+      drain();
+    end
+    write(12'h010, framer_value(8, 3, 5, 4));
+    require("lock_inside_previous_block");
+
+    // DR5: presetn alone mid-block with non-default gain and tables
+    random_tables();
+    write(12'h014, cond_value(11, 1, 2048));
+    write(12'h004, 0);
+    st = new();
+    st.add_noise(5);
+    add_blocks(st, 8, imt_channel::sigma_of(5.5));
+    play(st);
+    env.wait_cycles(3 * 103 + 50);
+    progress("DR5 presetn alone mid-block");
+    env.reset_pulse(0, 4);
+    env.wait_cycles(1);
+    first_access = env.apb.post(0, 12'h014, 0, env.first_run_cycle(0));
+    drain();
+    if (!(first_access.done && first_access.done_cycle == first_access.at_cycle))
+      env.fail($sformatf("the COND read timed for cycle %0d after presetn completed in cycle %0d",
+                         first_access.at_cycle, first_access.done_cycle));
+
+    // DR6: gap-free streams starting at several phases
+    for (int i = 0; i < 3; i++) begin
+      env.reset_pulse(1, 3);
+      env.wait_cycles(4);
+      st = new();
+      st.add_noise($urandom_range(0, 159) + 160 * i);
+      add_blocks(st, 7);
+      progress($sformatf("DR6 phase %0d", i));
+      play(st);
+      drain();
+    end
+    require("low_confidence", 3);
+    require("reset_apb_in_traffic");
+    require_latency();
+    env.check_counters();
+  endtask
+
+  // Play all-zero payload blocks from a starting row until two clean blocks arrive on the true phase
+  task zero_payload_from(int row);
+    imt_stream st;
+    imt_block_spec s;
+    int true_phase;
+    int on_phase;
+    int drops;
+    int first_cycle;
+    env.reset_pulse(1, 3);
+    env.wait_cycles(4);
+    st = new();
+    for (int i = 0; i < 44; i++) begin
+      s = spec();
+      s.payload = 0;
+      void'(st.add_block(s));
+    end
+    st.slip(0, -128 * row);
+    true_phase = st.block_start[1] % 16384;
+    drops = imt_cover::count("quality_drop");
+    first_cycle = env.cycle;
+    env.released.delete();
+    progress($sformatf("zero payload from row %0d", row));
+    play(st);
+
+    // Count clean zero-payload blocks on the true phase in a row
+    on_phase = 0;
+    while (on_phase < 2 && !(env.rxd.finished() && env.rx.outputs.size() == 0)) begin
+      env.wait_cycles(16);
+      while (env.released.size() > 0) begin
+        imt_rx_block b;
+        bit agrees;
+        b = env.released.pop_front();
+        agrees = env.released_agrees.pop_front();
+        if (agrees && b.clean && b.start % 16384 == true_phase && b.payload == 0) on_phase++;
+        else on_phase = 0;
+      end
+    end
+    drops = imt_cover::count("quality_drop") - drops;
+    $display("row %0d: %0d quality drops, clean on the true phase after %0d cycles", row, drops,
+             env.cycle - first_cycle);
+    if (on_phase < 2) env.fail($sformatf("row %0d: no two clean blocks on the true phase in 44 blocks", row));
+    if (drops > 3) env.fail($sformatf("row %0d: %0d quality drops, at most 3 expected", row, drops));
+    if (env.rx.state != imt_rx_model::LOCKED || env.rx.next_start % 16384 != true_phase)
+      env.fail($sformatf("row %0d: the model is not locked on the true phase", row));
+    if (!model_only && !vif.rx_lock) env.fail($sformatf("row %0d: rx_lock low at the end", row));
+
+    // Stop the stream and let the released blocks finish
+    env.rxd.playing = 0;
+    while (env.rx.outputs.size() > 0) env.wait_cycles(16);
+  endtask
+
+  task review2();
+    imt_stream st;
+    imt_block_spec s;
+    // All-zero payload from many starting rows
+    for (int row = 0; row < 128; row += 9) zero_payload_from(row);
+    require("quality_drop");
+
+    // Alignment word programmed after the hunt began
+    env.reset_pulse(1, 3);
+    env.wait_cycles(4);
+    st = new();
+    st.add_noise(300);
+    begin
+      bit [63:0] word;
+      word = {$urandom, $urandom};
+      for (int i = 0; i < 8; i++) begin
+        s = spec();
+        s.align = word;
+        void'(st.add_block(s));
+      end
+      play(st);
+      env.wait_cycles(1);
+      write(12'h008, word[31:0]);
+      write(12'h00C, word[63:32]);
+    end
+    progress("alignment word written during the hunt");
+    drain();
+
+    // Transmit underrun and a late-starting source in loopback
+    env.reset_pulse(1, 3);
+    env.wait_cycles(4);
+    env.rxd.loopback = 1;
+    env.src.start_cycle = env.cycle + 700;
+    env.src.enabled = 1;
+    env.src.underrun_cycles[env.cycle + 2000] = 1;
+    env.src.underrun_cycles[env.cycle + 3333] = 1;
+    progress("late source and underruns in loopback");
+    while (env.cycle < env.src.start_cycle + 4000) env.wait_cycles(64);
+    env.src.enabled = 0;
+    env.wait_cycles(800);
+    if (env.tx.underruns == 0) env.fail("no transmit underrun was seen");
+  endtask
+
+  task resets();
+    imt_apb_request align_write;
+    int holds;
+    int blocks;
+    // Each domain reset alone while the others carry traffic
+    env.src.enabled = 1;
+    env.rxd.loopback = 1;
+    while (env.blocks_out < 3) env.wait_cycles(64);
+    for (int d = 0; d < 3; d++) begin
+      imt_apb_request first_access;
+      env.wait_cycles($urandom_range(0, 101));
+      progress($sformatf("reset of domain %0d alone", d));
+      fork
+        env.reset_pulse(d, 3 + d);
+      join
+
+      // Time a read to complete in the first cycle the register domain runs
+      env.wait_cycles(1);
+      if (d == 0) first_access = env.apb.post(0, 12'h000, 0, env.first_run_cycle(0));
+      env.wait_cycles(8);
+      if (d == 0 && !(first_access.done && first_access.done_cycle == first_access.at_cycle))
+        env.fail($sformatf("the register access timed for cycle %0d after presetn completed in cycle %0d",
+                           first_access.at_cycle, first_access.done_cycle));
+      while (env.blocks_out < 3 * (d + 2) + 3) env.wait_cycles(64);
+    end
+
+    // Reset the transmitter at source word 60, so that word 0 is held for about 60 slots
+    while (env.src.word != 60) env.wait_cycles(1);
+    progress("transmit reset with a held word and an alignment write");
+    env.reset_pulse(2, 3);
+    holds = env.tx.held;
+    while (env.tx.held == holds) env.wait_cycles(1);
+
+    // Change the alignment word while the word is held, and wait for the receiver to relock on it
+    align_write = env.apb.post(1, 12'h008, ~env.regs.align[31:0]);
+    wait (align_write.done);
+    progress($sformatf("word 0 held in cycle %0d, ALIGN_LO write completed in cycle %0d", env.tx.hold_cycle,
+                       align_write.done_cycle));
+    if (env.tx.held_word_waiting()) imt_cover::hit("align_write_in_hold");
+    else env.fail("the alignment write did not land while the transmitter held a word");
+    blocks = env.blocks_out;
+    while (env.blocks_out < blocks + 14) env.wait_cycles(64);
+    env.src.enabled = 0;
+    env.wait_cycles(600);
+    require("reset_apb_in_traffic");
+    require("reset_rx_in_traffic");
+    require("reset_tx_in_traffic");
+    require("align_write_in_hold");
+    env.check_counters();
+  endtask
+
+  task regs_test();
+    bit [31:0] value;
+    bit [11:0] addresses [$];
+    // Reset values and access rules of every address, then a sweep of unmapped ones
+    for (int a = 0; a < 12'h180; a += 4) addresses.push_back(a);
+    for (int i = 0; i < 20; i++) addresses.push_back({$urandom_range(12'h18, 12'hFFF), 2'b00} & 12'hFFC);
+    progress("reset values");
+    foreach (addresses[i]) env.apb.read(addresses[i], value);
+    progress("write then read back");
+    foreach (addresses[i]) begin
+      bit [31:0] data;
+      if (addresses[i] == 12'h01C || addresses[i] == 12'h024) continue;
+      data = $urandom;
+      write(addresses[i], data);
+      env.apb.read(addresses[i] | 12'($urandom_range(0, 3)), value);
+    end
+    progress("restore defaults with presetn");
+    env.reset_pulse(0, 3);
+    env.wait_cycles(3);
+
+    // Traffic with events, masks and counter snapshots
+    write(12'h020, 6'h3f);
+    env.src.enabled = 1;
+    env.src.underrun_cycles[env.cycle + 1500] = 1;
+    env.rxd.loopback = 1;
+    env.rxd.erase_percent = 3;
+    while (env.blocks_out < 6) env.wait_cycles(64);
+    env.check_counters();
+    write(12'h01C, 32'h3f);
+    env.apb.read(12'h01C, value);
+    write(12'h024, 32'h3);
+    env.wait_cycles(12);
+    env.check_counters();
+    while (env.blocks_out < 10) env.wait_cycles(64);
+    write(12'h020, 6'h05);
+    env.check_counters();
+    env.src.enabled = 0;
+    env.wait_cycles(700);
+    env.check_counters();
+    require("counter_checked", 40);
+  endtask
+
+  task random_run();
+    imt_stream st;
+    int blocks;
+    int event_cycle [$];
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 40;
+    st = new();
+    st.add_noise($urandom_range(0, 400));
+    for (int i = 0; i < blocks; i++) begin
+      imt_block_spec s;
+      int pick;
+      pick = $urandom_range(0, 9);
+      s = spec((pick < 4) ? imt_channel::sigma_of(4.5 + 0.25 * $urandom_range(0, 8)) : 0.0);
+      if (pick == 4) s.add_false_marker($urandom_range(1, 119), $urandom_range(0, 56));
+      if (pick == 5 || $urandom_range(0, 3) == 0) begin
+        s.erase_first.push_back($urandom_range(0, 16000));
+        s.erase_length.push_back($urandom_range(1, 300));
+      end
+      if (pick == 6) s.marker_flips = $urandom_range(9, 30);
+      void'(st.add_block(s));
+      if (pick == 7) void'(slip_after(st, st.block_start.size() - 1, $urandom_range(0, 1) ? -$urandom_range(1, 200) : $urandom_range(1, 200)));
+    end
+
+    // Valid gaps in bursts
+    for (int i = 0; i < blocks; i++) if ($urandom_range(0, 2) == 0) st.gap_before[$urandom_range(1, blocks * 102)] = $urandom_range(1, 6);
+    st.pack();
+    progress($sformatf("random stream of %0d blocks", blocks));
+    play(st);
+    env.src.enabled = 1;
+    env.src.underrun_percent = 1;
+
+    // Events at random cycles, some stacked on the same cycle as an erasure word
+    fork
+      begin
+        while (!env.rxd.finished()) begin
+          int pick;
+          env.wait_cycles($urandom_range(20, 400));
+          pick = $urandom_range(0, 9);
+          case (pick)
+            0, 1, 2: write(12'h100 + 4 * $urandom_range(0, 15), {19'd0, 5'($urandom_range(8, 24)), 3'd0, 5'($urandom_range(4, 31))});
+            3: write(12'h140 + 4 * $urandom_range(0, 4), $urandom_range(4, 16));
+            4: write(12'h160 + 4 * $urandom_range(0, 4), $urandom_range(4, 24));
+            5: write(12'h014, cond_value($urandom_range(5, 14), $urandom_range(0, 2), $urandom_range(200, 3000)));
+            6: write(12'h010, framer_value($urandom_range(6, 10), $urandom_range(1, 4), $urandom_range(1, 6), $urandom_range(0, 5)));
+            7: write(12'h004, $urandom_range(0, 1));
+            8: begin
+              int entry;
+              int at;
+              entry = env.rxd.next_entry + 6;
+              if (entry < st.entry_valid.size() && st.entry_valid[entry]) begin
+                st.entry_erase[entry] = st.entry_erase[entry] | 8'h01;
+                at = env.rxd.entry_cycle(entry);
+                void'(env.apb.post(1, 12'h100 + 4 * $urandom_range(0, 15), {19'd0, 5'd16, 3'd0, 5'($urandom_range(4, 31))}, at));
+                imt_cover::hit("table_write_with_erasure");
+                env.wait_cycles(10);
+              end
+            end
+            default: begin
+              int d;
+              d = $urandom_range(0, 2);
+              if (d != 1 || $urandom_range(0, 3) == 0) env.reset_pulse(d, $urandom_range(1, 5));
+            end
+          endcase
+        end
+      end
+    join
+    env.src.enabled = 0;
+    drain();
+    require_latency();
+    env.check_counters();
+  endtask
+endclass
