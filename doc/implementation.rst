@@ -91,39 +91,51 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized with ``make synth`` on 8 threads, and every
-unit alone with ``tools/synth_top.sh UNIT LIST`` on 4 threads, all from the
-same RTL. The machine was running other jobs at a load of about 60 on 8 cores
-during these runs, so the runtimes are upper bounds. A negative slack is a
-failing path, and such paths are fixed in the RTL, never by relaxing the
-clock.
+The full design was synthesized twice with ``make synth`` on 8 threads, and
+every unit alone with ``tools/synth_top.sh UNIT LIST`` on 4 threads. The
+machine was running other jobs at a load of 30 to 60 on 8 cores during these
+runs, so the runtimes are upper bounds. A negative slack is a failing path,
+and such paths are fixed in the RTL, never by relaxing the clock.
 
 .. list-table:: Full design (``make synth``)
    :header-rows: 1
 
    * - Figure
-     - Value
+     - First run
+     - Second run
    * - Worst slack
      - -225.3 ps
+     - -103.2 ps
    * - TNS
      - -8,728.8 ps over 91 endpoints
+     - -2,145.8 ps over 43 endpoints
    * - Layout estimate
      - -91 ps
+     - +5 ps
    * - Cells
      - 2,806,247
+     - 2,808,848
    * - Flops
      - 644,198
+     - 644,589
    * - Macros
      - 12 (``fakeram7_64x256``)
+     - 12
    * - Area
      - 425,852.6 um²
+     - 426,231.8 um²
    * - Runtime
-     - 880 s wall clock, 854 s CPU
+     - 880 s wall clock
+     - 588 s wall clock
    * - Peak memory
      - 7,277 MB
+     - 7,706 MB
 
-The full design misses the clock. Every failing endpoint lies in
-``imt_llr_cond`` and is listed under failing paths below.
+The first run failed in ``imt_llr_cond``. Its lane masks are now registered
+one stage earlier and its group sums are adder trees, and no conditioner
+endpoint fails in the second run. The second run still misses the clock by
+103 ps, with every failing endpoint in ``imt_rx_framer``. This miss is listed
+among the known issues of the README.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -135,26 +147,20 @@ The full design misses the clock. Every failing endpoint lies in
      - Cells
      - Flops
      - Area (um²)
-     - Runtime (s)
-     - Peak memory (MB)
    * - imt_rx_framer
-     - -88.9
-     - -1,184.7
-     - 7
-     - 48,543
-     - 8,955
-     - 7,121.1
-     - 36
-     - 444
+     - -4.7
+     - -4.7
+     - 66
+     - 53,519
+     - 8,954
+     - n/a
    * - imt_llr_cond
-     - 181.4
+     - 269.1
      - 0
-     - 290
-     - 20,417
-     - 3,116
-     - 2,668.8
-     - 10
-     - 182
+     - 363
+     - 20,919
+     - 3,435
+     - n/a
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -162,8 +168,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 19,398
      - 1,821
      - 2,558.6
-     - 21
-     - 170
    * - imt_siso_lane
      - 381.4
      - 0
@@ -171,8 +175,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 132,768
      - 23,934
      - 18,239.2
-     - 99
-     - 703
    * - imt_blk_bank
      - 126.6
      - 0
@@ -180,8 +182,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 47,633
      - 13,312
      - 7,032.6
-     - 16
-     - 209
    * - imt_blk_ibuf
      - 962.4
      - 0
@@ -189,8 +189,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 99 and 10 macros
      - 16
      - 15,187.0
-     - 3
-     - 99
    * - imt_out
      - 1,064.7
      - 0
@@ -198,8 +196,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 13,113
      - 2,574
      - 1,819.9
-     - 6
-     - 120
    * - imt_tx
      - 428.6
      - 0
@@ -207,8 +203,6 @@ The full design misses the clock. Every failing endpoint lies in
      - 17,925
      - 3,833
      - 2,692.9
-     - 10
-     - 150
    * - imt_regs
      - 423.8
      - 0
@@ -216,12 +210,12 @@ The full design misses the clock. Every failing endpoint lies in
      - 4,443
      - 1,110
      - 712.4
-     - 4
-     - 89
 
-The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
-``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
-an output port or a register, which carry the port budget on both sides.
+The framer and conditioner rows were measured after their rework and their
+area was not recorded. The area of ``imt_blk_ibuf`` is nearly all its ten
+macros. The estimates of ``imt_blk_bank`` and ``imt_iter_ctl`` are set by
+paths from an input port to an output port or a register, which carry the
+port budget on both sides.
 
 Failing paths
 -------------
@@ -233,46 +227,24 @@ Failing paths
      - Start point
      - End point
      - Slack (ps)
-     - Logic depth
-   * - Full design
-     - ``u_llr_cond.cnd_open_q``, also ``cnd_eob_lane_c1``
-     - ``u_llr_cond.cnd_sum_end_c2``, 46 endpoints
-     - -225.3
-     - 46 cells
-   * - Full design
-     - ``u_llr_cond.cnd_sob_lane_c1``, also ``cnd_sob_c1``
-     - ``u_llr_cond.cnd_sum_start_c2``, 45 endpoints
-     - -167.6
-     - 56 cells
-   * - ``imt_rx_framer`` alone
-     - ``qd_drop_s3``
-     - ``dl_sob_lane`` stages 4 to 8 and ``frm_eob_cnt_q``, 26 endpoints
-     - -88.9
-     - 41 cells
+   * - Full design, second run
+     - ``u_rx_framer.frm_grid_off_q``, also ``frm_rec_next_q``
+     - ``u_rx_framer.dl_sob_lane`` stages 4 to 8 and ``frm_eob_cnt_q``, 43
+       endpoints
+     - -103.2
+   * - ``imt_rx_framer`` alone, after rework
+     - ``frm_grid_off_q``
+     - ``frm_eob_cnt_q``, 1 endpoint
+     - -4.7
 
-Every failing path runs from register to register inside one unit, so none of
-them comes from a port budget. They differ between runs because the same RTL
-is built differently alone and in the full design.
-
-The conditioner paths mask each lane with a comparison against the block-start
-or block-end lane and then add the 20 masked magnitudes of an erase group in
-one cycle. Alone, ``imt_llr_cond`` meets these endpoints with at least 854 ps
-to spare. In the full design the group sums are built as chains of full adders
-behind a mask that fans out to 160 lanes, and they miss by up to 225 ps. To fix
-them in the RTL, compute the lane masks one stage earlier from
-``frm_sob_lane``, ``frm_eob_lane`` and the next value of ``cnd_open_q``, and
-register them beside ``cnd_mag_c1``. The group sum then starts from
-registers, and writing it as a balanced tree of pairwise adds instead of a
-running sum keeps it shallow in every build. The latency does not change.
-
-The framer paths start at the quality-drop flag, which selects the tracked
-offset (``track_off``) in front of the 160-lane search of ``u_pick_bound``.
-The result then passes through the hunt, the lock decision and the block-end
-bookkeeping before it reaches the delay line. In the full design no framer
-endpoint fails. To fix the unit run, search twice, once from
-``frm_grid_off_q`` and once from ``shadow_off_in``, and select the results
-with ``take_shadow_early``, so that the late select moves from the head of
-the search to its tail.
+The framer path runs from the tracked grid offset through the 160-lane search
+for the first match above it, the lock decision and the encoding of the block
+start lane into the marks of the delay line, in one cycle. The rework moved
+the quality-drop select behind the search and applies the lock rules on the
+one-hot search result, which took the unit alone from -88.9 ps to -4.7 ps,
+but the full design builds the search deeper. The fix that remains is to
+register the one-hot search result and encode the lane a cycle later, which
+needs one more delay-line stage and so a framer delay of 9 cycles.
 
 Equivalence
 -----------
