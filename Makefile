@@ -1,6 +1,7 @@
 # Imatra-TPC build and regression
 
 include tools/tools.mk
+include dv/formal/formal.mk
 
 BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR
