@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR
@@ -16,7 +17,7 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
 
 all: lint test elab
 
-ci: lint test pycheck elab mutants
+ci: lint test pycheck elab formal mutants
 
 lint:
 	@echo "lint: verilator and slang on each shipped build"
