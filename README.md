@@ -72,12 +72,35 @@ and a closing `N passed, N failed` line. The other targets are `make synth`,
 
 ## Measured results
 
-| Figure | Value | Make target |
-|---|---|---|
-| Latency, last input bit to first output word | 316 cycles on every block | `make test` (top_latency) |
-| Latency, first input bit to first output word | 418 to 419 cycles (limit 480) | `make test` (top_latency) |
+Each figure was measured on main with the make target named beside it. The
+simulation figures come from the regression of `make test`, on a machine that
+was running other jobs at the same time.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | 2,006 to 2,010 framed blocks out of 2,006 to 2,010 at five settings, in order, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
+| Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
+| Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
+| Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
+| Fixed-point gap to the floating-point max-log model at BER 1e-4 | at most 0.25 dB | 0.034 dB (4.202 dB against 4.167 dB), bit-exact Python model of the specification, 200 blocks per point | `make accuracy` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | -103.2 ps, 2,808,848 cells, 644,589 flops, 426,232 um² | `make synth` |
+| Worst setup slack, one SISO lane alone | 0 ps or more | +381.4 ps | `tools/synth_top.sh imt_siso_lane rtl/imt_siso_lane.f` |
+| Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
+| Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 4 proved equivalent, 3 waived | `make mutants` |
+| Line and branch coverage | 90% | provisional: every unit 97.9% or more of lines and 96.7% or more of branches, see known issues | `make coverage` |
+| Simulation speed, full design | | about 270 cycles/s (206,249 cycles in 760 s) | `make test` (top_long) |
+| Regression wall time, 37 runs on 8 jobs | | 20 minutes | `make test` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Full design misses 400 MHz by 103.2 ps | After two attempts the failing endpoints are all in `imt_rx_framer`, from the tracked grid offset through the 160-lane match search to the block-start lane of the delay line (the unit alone misses by 4.7 ps). The fix left is to register the one-hot search result and lengthen the framer delay by one cycle. See `doc/implementation.rst`. |
+| Layout not signed off | Only `imt_regs` (earlier version) was laid out and passed. `imt_blk_ibuf` has 2,150 hold violations at its macro data pins, and the other units have not been laid out. There is no `make pnr` target yet. |
+| Equivalence of netlists | Only the synthesized netlists of `imt_regs` and `imt_out` are proved equal to the RTL. Routed netlists are not checked. The gate-level top-level test and the start from X of the netlist have not been run. |
+| Accuracy curve of the RTL | The fixed-point curve comes from the bit-exact Python model of the specification, not from simulation of the RTL. The RTL matches the independent SystemVerilog model bit for bit in the noisy tests, but the two Python and SystemVerilog models have not been compared with each other. |
+| Coverage not in CI | In Verilator the `blk_buf` and `iter_ctl` unit testbenches and `top_resets` fail while they pass in the simulator, and the measured run mixed source versions, so `make coverage` fails and its figures are provisional. |
+| Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
+| Three mutants waived, one over the limit of two | M29 (a narrower zero constant) and M30 (an inflated metric that never wins) are waived without a proof. The eqy proof of M25 (a reset value of the erased count) passed on the earlier conditioner and fails at one partition since its rework, so it is waived too. Reasons in `dv/mutants/waivers.txt`. |
+| Framer corner after a quality drop | With LOCK_COUNT 1, a drop that relocks at once leaves a block unframed when its start falls in the word just before the relock. Two hand-made framer faults in this area were not caught by the unit test. |
+| All-zero payload at the top level | `top_review2` starts the all-zero stream at every ninth row. The framer unit test covers all 128 rows. |
