@@ -171,8 +171,6 @@ module imt_top (
   wire [IMT_EPOCH_W-1:0]                fb_epoch;
 
   // Buffer and schedule handshakes
-  // (signals between imt_iter_ctl and imt_blk_buf)
-  // BEGIN iter_ctl to blk_buf
   wire                                  wb_rd_ctx;
   wire                                  wb_rd_col;
   wire [IMT_GROUP_IDX_W-1:0]            wb_rd_group;
@@ -181,7 +179,6 @@ module imt_top (
   wire [4:0]                            ld_free_ctx1;
   wire                                  ld_done;
   wire                                  ld_done_ctx;
-  // END iter_ctl to blk_buf
 
   imt_regs u_regs (
     .clk              (clk),
@@ -323,17 +320,15 @@ module imt_top (
     .ro_epoch            (ro_epoch),
     .ro_seq              (ro_seq),
     .rel_start           (rel_start),
-    .rel_oslot           (rel_oslot)
-    // BEGIN iter_ctl ports to blk_buf
-    ,.wb_rd_ctx          (wb_rd_ctx)
-    ,.wb_rd_col          (wb_rd_col)
-    ,.wb_rd_group        (wb_rd_group)
-    ,.wb_rd_c_as_r       (wb_rd_c_as_r)
-    ,.ld_free_ctx0       (ld_free_ctx0)
-    ,.ld_free_ctx1       (ld_free_ctx1)
-    ,.ld_done            (ld_done)
-    ,.ld_done_ctx        (ld_done_ctx)
-    // END iter_ctl ports to blk_buf
+    .rel_oslot           (rel_oslot),
+    .wb_rd_ctx           (wb_rd_ctx),
+    .wb_rd_col           (wb_rd_col),
+    .wb_rd_group         (wb_rd_group),
+    .wb_rd_c_as_r        (wb_rd_c_as_r),
+    .ld_free_ctx0        (ld_free_ctx0),
+    .ld_free_ctx1        (ld_free_ctx1),
+    .ld_done             (ld_done),
+    .ld_done_ctx         (ld_done_ctx)
   );
 
   imt_blk_buf u_blk_buf (
@@ -371,17 +366,15 @@ module imt_top (
     .obuf_rd_en      (obuf_rd_en),
     .obuf_rd_slot    (obuf_rd_slot),
     .obuf_rd_addr    (obuf_rd_addr),
-    .obuf_rd_data    (obuf_rd_data)
-    // BEGIN blk_buf ports to iter_ctl
-    ,.wb_rd_ctx       (wb_rd_ctx)
-    ,.wb_rd_col       (wb_rd_col)
-    ,.wb_rd_group     (wb_rd_group)
-    ,.wb_rd_c_as_r    (wb_rd_c_as_r)
-    ,.ld_free_ctx0    (ld_free_ctx0)
-    ,.ld_free_ctx1    (ld_free_ctx1)
-    ,.ld_done         (ld_done)
-    ,.ld_done_ctx     (ld_done_ctx)
-    // END blk_buf ports to iter_ctl
+    .obuf_rd_data    (obuf_rd_data),
+    .wb_rd_ctx       (wb_rd_ctx),
+    .wb_rd_col       (wb_rd_col),
+    .wb_rd_group     (wb_rd_group),
+    .wb_rd_c_as_r    (wb_rd_c_as_r),
+    .ld_free_ctx0    (ld_free_ctx0),
+    .ld_free_ctx1    (ld_free_ctx1),
+    .ld_done         (ld_done),
+    .ld_done_ctx     (ld_done_ctx)
   );
 
   imt_siso u_siso (
