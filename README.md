@@ -73,8 +73,8 @@ and a closing `N passed, N failed` line. The other targets are `make synth`,
 ## Measured results
 
 Each figure was measured on main with the make target named beside it. The
-simulation figures come from the regression of `make test`, on a machine that
-was running other jobs at the same time.
+simulation speed and times come from one run of `.ci/run` on a clean clone, on
+an 8-core machine with nothing else running.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -88,8 +88,9 @@ was running other jobs at the same time.
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 4 proved equivalent, 3 waived | `make mutants` |
 | Line and branch coverage | 90% | provisional: every unit 97.9% or more of lines and 96.7% or more of branches, see known issues | `make coverage` |
-| Simulation speed, full design | | about 270 cycles/s (206,249 cycles in 760 s) | `make test` (top_long) |
-| Regression wall time, 37 runs on 8 jobs | | 20 minutes | `make test` |
+| Simulation speed, full design | | about 840 cycles/s (206,249 cycles in 246 s) | `make test` (top_long) |
+| Regression wall time, 37 runs on 8 jobs | | about 7 minutes | `make test` |
+| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 21 minutes | `make ci` |
 
 ## Known issues
 
