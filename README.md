@@ -65,10 +65,11 @@ The test command is:
 make ci
 ```
 
-It runs `make lint`, `make test`, `make elab` and `make mutants`, and
+It runs `make lint`, `make test`, `make pycheck` (the galois checks),
+`make elab`, `make formal` and `make mutants` (with `make equiv` first), and
 `.ci/run` installs what they need first. `make test` prints one line per test
-and a closing `N passed, N failed` line. The other targets are `make synth`,
-`make accuracy`, `make coverage` and `make formal`.
+and a closing `N passed, N failed` line. `make synth`, `make accuracy` and
+`make coverage` run outside CI.
 
 ## Measured results
 
@@ -78,7 +79,7 @@ an 8-core machine with nothing else running.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | 2,006 to 2,010 framed blocks out of 2,006 to 2,010 at five settings, in order, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
+| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order, 2,006 to 2,010 blocks at each of five settings, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
 | Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
