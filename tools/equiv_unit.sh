@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Equivalence of a synthesized unit
 #
-# Usage: tools/eqcheck_unit.sh UNIT FILE_LIST
+# Usage: tools/equiv_unit.sh UNIT FILE_LIST
 
 set -euo pipefail
 
-unit=${1:?usage: tools/eqcheck_unit.sh UNIT FILE_LIST}
-file_list=${2:?usage: tools/eqcheck_unit.sh UNIT FILE_LIST}
+unit=${1:?usage: tools/equiv_unit.sh UNIT FILE_LIST}
+file_list=${2:?usage: tools/equiv_unit.sh UNIT FILE_LIST}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 
