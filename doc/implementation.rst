@@ -252,7 +252,7 @@ Equivalence
 The synthesized netlist of a unit is proved equal to its RTL by the
 equivalence checker. You run the proof of one unit with::
 
-    tools/eqcheck_unit.sh imt_regs rtl/imt_out_regs.f
+    tools/equiv_unit.sh imt_regs rtl/imt_out_regs.f
 
 The script synthesizes the unit as above and keeps the inner stages of
 synthesis as hints, writes a reference of the RTL from the same sources and
