@@ -3,6 +3,7 @@
 include tools/tools.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/py/accuracy.mk
 
 BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR

@@ -39,6 +39,24 @@ class imt_channel;
     return code[4:0];
   endfunction
 
+  // Noise deviation at an Eb/N0 in dB for a given code rate, with Es = 1
+  static function real sigma_at_rate(real ebn0_db, real rate);
+    return $sqrt(1.0 / (2.0 * rate * (10.0 ** (ebn0_db / 10.0))));
+  endfunction
+
+  // Quantize the channel LLR of one received bit: code = round(2y / sigma^2), saturated to -16..15
+  static function bit [4:0] llr_code(bit value, real sigma);
+    real y;
+    real llr;
+    int code;
+    y = (value ? -1.0 : 1.0) + sigma * gaussian();
+    llr = 2.0 * y / (sigma * sigma);
+    if (llr > 15.0) llr = 15.0;
+    if (llr < -16.0) llr = -16.0;
+    code = $rtoi(llr + ((llr >= 0.0) ? 0.5 : -0.5));
+    return code[4:0];
+  endfunction
+
   static function bit [4:0] flip(bit [4:0] code);
     int value;
     value = $signed(code);

@@ -49,6 +49,13 @@ class imt_env;
   int                tx_blocks_seen;
   bit                lock_history [4];
 
+  // Payload bit errors against the transmitted blocks
+  bit                measure_ber;
+  int                ber_limit;
+  int                ber_blocks;
+  longint            ber_bit_errors;
+  int                ber_clean_with_errors;
+
   function new(virtual imt_top_if vif);
     this.vif = vif;
     regs = new();
@@ -320,7 +327,7 @@ class imt_env;
     if (w == 0) burst_errors = 0;
     if (w < 89) burst_payload[160*w +: 160] = vif.mon.rx_out_data;
     else burst_payload[160*89 +: 96] = vif.mon.rx_out_data[95:0];
-    if (vif.mon.rx_out_data != b.words[w]) begin
+    if (!measure_ber && vif.mon.rx_out_data != b.words[w]) begin
       burst_errors++;
       if (burst_errors == 1)
         fail($sformatf("cycle %0d: block %0d word %0d data differs from the model (%0d bits)", cycle, b.seq, w,
@@ -329,6 +336,15 @@ class imt_env;
     if (w < 89 && vif.mon.rx_out_status != 0)
       fail($sformatf("cycle %0d: rx_out_status 0x%08h outside eob", cycle, vif.mon.rx_out_status));
     if (w != 89) return;
+
+    // Count payload errors in place of the model comparison
+    if (measure_ber) begin
+      blocks_out++;
+      measure_block(b);
+      released.push_back(b);
+      released_agrees.push_back(1);
+      return;
+    end
 
     // Whole block: status, payload, and the clean rule
     blocks_out++;
@@ -371,6 +387,35 @@ class imt_env;
       fail($sformatf("block %0d: transmitted block %0d follows block %0d", b.seq, index, last_matched));
     last_matched = index;
     blocks_matched++;
+  endfunction
+
+  // Compare a framed block with its transmitted block and count the payload bit errors
+  function void measure_block(imt_rx_block b);
+    int tag;
+    int line_bit;
+    int index;
+    int count;
+    tag = (b.start / 160 < rx_word_tag.size()) ? rx_word_tag[b.start / 160] : -1;
+    line_bit = tag * 160 + b.start % 160;
+    index = line_bit / 16384;
+    if (tag < 0 || line_bit % 16384 != 0 || !tx.by_index.exists(index)) begin
+      fail($sformatf("block %0d: framed at line bit %0d, not at a transmitted block", b.seq, line_bit));
+      return;
+    end
+    if (last_matched >= 0 && index != last_matched + 1)
+      fail($sformatf("block %0d: transmitted block %0d follows block %0d", b.seq, index, last_matched));
+    last_matched = index;
+    blocks_matched++;
+
+    // Framing and conditioning flags do not depend on the decoder
+    if (vif.mon.rx_out_status[31:24] != b.status[31:24] || vif.mon.rx_out_status[4:2] != b.status[4:2])
+      fail($sformatf("block %0d: status 0x%08h, expected sequence and flags of 0x%08h", b.seq, vif.mon.rx_out_status,
+                     b.status));
+    if (ber_blocks >= ber_limit) return;
+    count = $countones(tx.by_index[index].payload ^ burst_payload);
+    ber_blocks++;
+    ber_bit_errors += count;
+    if (count > 0 && vif.mon.rx_out_status[0]) ber_clean_with_errors++;
   endfunction
 
   function string status_text(bit [31:0] diff);

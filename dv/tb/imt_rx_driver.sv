@@ -15,6 +15,7 @@ class imt_rx_driver;
   int          line_tag [$];
   real         sigma;
   int          scale = 4;
+  bit          llr_quantize;
   int          gap_percent;
   int          gap_max = 4;
   int          gap_left;
@@ -94,7 +95,9 @@ class imt_rx_driver;
       zero = scale;
       one = -scale;
       for (int i = 0; i < 160; i++) word[5*i +: 5] = bits[i] ? one : zero;
-    end else
+    end else if (llr_quantize)
+      for (int i = 0; i < 160; i++) word[5*i +: 5] = imt_channel::llr_code(bits[i], sigma);
+    else
       for (int i = 0; i < 160; i++) word[5*i +: 5] = imt_channel::llr(bits[i], sigma, scale);
     flags = 0;
     if (erase_percent > 0 && $urandom_range(1, 100) <= erase_percent) begin

@@ -48,6 +48,7 @@ class imt_test;
       "top_long":    long_run();
       "top_erasure": erasure();
       "top_latency": latency();
+      "ber":         ber_run();
       default: env.fail($sformatf("unknown test %0s", name));
     endcase
     env.report_end();
@@ -200,6 +201,48 @@ class imt_test;
     if (env.tx.checked_blocks < env.blocks_out) env.fail("fewer coded blocks checked than blocks released");
     require_blocks(blocks);
     require_latency();
+  endtask
+
+  task ber_run();
+    int blocks;
+    int millidb;
+    int framed;
+    real ebn0;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
+    if (!$value$plusargs("ebn0_mdb=%d", millidb)) millidb = 4000;
+    ebn0 = millidb / 1000.0;
+    env.measure_ber = 1;
+    env.ber_limit = blocks;
+    env.rx.decode_enable = 0;
+    env.watchdog = 120 * blocks + 20000;
+
+    // Turn off the quality drop, because the model without its decoder cannot predict failed blocks.
+    // Every other register keeps its default.
+    write(12'h010, framer_value(8, 3, 5, 0));
+
+    // Send the transmit line through BPSK and AWGN at the float model's rate and LLR scale
+    env.rxd.sigma = imt_channel::sigma_at_rate(ebn0, 14336.0 / 16384.0);
+    env.rxd.llr_quantize = 1;
+    env.rxd.loopback = 1;
+    env.src.enabled = 1;
+    progress($sformatf("%0d blocks at Eb/N0 %0.3f dB, sigma %0.4f", blocks, ebn0, env.rxd.sigma));
+    while (env.ber_blocks < blocks) begin
+      env.wait_cycles(1024);
+      if (env.cycle % 4096 < 1024)
+        progress($sformatf("%0d blocks measured, %0d bit errors", env.ber_blocks, env.ber_bit_errors));
+    end
+
+    // Keep the line running until every block framed so far has come out
+    framed = env.rx.framed;
+    while (env.blocks_out < framed) env.wait_cycles(16);
+    if (env.blocks_matched != env.blocks_out)
+      env.fail($sformatf("%0d of %0d output blocks not matched to consecutive transmitted blocks",
+                         env.blocks_out - env.blocks_matched, env.blocks_out));
+    require_latency();
+    $display("ber: %0d blocks framed, %0d released, %0d clean blocks with payload errors", framed, env.blocks_out,
+             env.ber_clean_with_errors);
+    $display("ber: ebn0_db %0.3f blocks %0d bit_errors %0d bits %0d", ebn0, env.ber_blocks, env.ber_bit_errors,
+             longint'(env.ber_blocks) * 14336);
   endtask
 
   task erasure();
