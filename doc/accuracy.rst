@@ -125,6 +125,50 @@ A curve file has the columns ebn0_db, blocks, bit_errors and bits. The
 comparison fails when the gap exceeds 0.25 dB in either direction, or when a
 curve has no point at or above 1e-4 followed by a point with errors below
 it. Points without errors are not used for the crossing, so the grid must be
-fine enough to place a measured point below 1e-4. The RTL curve from the
-top-level testbench is compared the same way, with its file in place of the
-fixed-point model's. It has not been run yet.
+fine enough to place a measured point below 1e-4.
+
+RTL curve
+---------
+
+``make accuracy-rtl`` runs the top-level test ``top_ber`` once per Eb/N0
+point, in parallel. The test sends 200 random-payload blocks through the
+design's own transmitter and the testbench channel with the convention above
+(Q = 1, no erasures, gaps or slips, default registers) and compares every
+received payload with the transmitted one. The frame quality drop is turned
+off in this test (FAIL_LIMIT = 0), because its relocking loses blocks that the
+float model never loses. The testbench draws its own noise, so the RTL and
+the models see different noise samples.
+
+.. list-table:: Measured with ``make accuracy-rtl``, 200 blocks per point
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Float BER
+     - RTL BER
+   * - 3.8
+     - 7.56e-3
+     - 9.92e-3
+   * - 3.9
+     - 3.51e-3
+     - 5.62e-3
+   * - 4.0
+     - 1.64e-3
+     - 2.45e-3
+   * - 4.1
+     - 4.92e-4
+     - 6.89e-4
+   * - 4.2
+     - 4.64e-5
+     - 1.57e-4
+   * - 4.3
+     - 8.37e-6
+     - 1.85e-5
+   * - 4.4
+     - 0
+     - 1.40e-6
+   * - 4.5
+     - 0
+     - 0
+
+The RTL crosses BER 1e-4 at 4.221 dB and the float model at 4.167 dB, a gap
+of 0.054 dB against the limit of 0.25 dB.

@@ -151,6 +151,10 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_latency
      - Latency from the last bit (exactly L_REL) and from the first bit (at
        most 480) on every block of gap-free streams at three phases
+   * - top_ber
+     - One point of the accuracy curve: 200 blocks at ``+ebn0_mdb`` through
+       the float model's channel convention, payload errors counted against
+       the transmitted blocks. Run by ``make accuracy-rtl``, outside CI.
 
 The long run takes its settings from ``+settings``, and each variant is a
 test of its own so that they run in parallel.

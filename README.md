@@ -68,8 +68,8 @@ make ci
 It runs `make lint`, `make test`, `make pycheck` (the galois checks),
 `make elab`, `make formal` and `make mutants` (with `make equiv` first), and
 `.ci/run` installs what they need first. `make test` prints one line per test
-and a closing `N passed, N failed` line. `make synth`, `make accuracy` and
-`make coverage` run outside CI.
+and a closing `N passed, N failed` line. `make synth`, `make accuracy`,
+`make accuracy-rtl` and `make coverage` run outside CI.
 
 ## Measured results
 
@@ -83,7 +83,8 @@ an 8-core machine with nothing else running.
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
 | Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
-| Fixed-point gap to the floating-point max-log model at BER 1e-4 | at most 0.25 dB | 0.034 dB (4.202 dB against 4.167 dB), bit-exact Python model of the specification, 200 blocks per point | `make accuracy` |
+| Fixed-point gap to the floating-point max-log model at BER 1e-4 | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point | `make accuracy-rtl` |
+| The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.034 dB (4.202 dB) | `make accuracy` |
 | Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | -103.2 ps, 2,808,848 cells, 644,589 flops, 426,232 um² | `make synth` |
 | Worst setup slack, one SISO lane alone | 0 ps or more | +381.4 ps | `tools/synth_top.sh imt_siso_lane rtl/imt_siso_lane.f` |
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
@@ -100,7 +101,7 @@ an 8-core machine with nothing else running.
 | Full design misses 400 MHz by 103.2 ps | After two attempts the failing endpoints are all in `imt_rx_framer`, from the tracked grid offset through the 160-lane match search to the block-start lane of the delay line (the unit alone misses by 4.7 ps). The fix left is to register the one-hot search result and lengthen the framer delay by one cycle. See `doc/implementation.rst`. |
 | Layout not signed off | Only `imt_regs` (earlier version) was laid out and passed. `imt_blk_ibuf` has 2,150 hold violations at its macro data pins, and the other units have not been laid out. There is no `make pnr` target yet. |
 | Equivalence of netlists | Only the synthesized netlists of `imt_regs` and `imt_out` are proved equal to the RTL. Routed netlists are not checked. The gate-level top-level test and the start from X of the netlist have not been run. |
-| Accuracy curve of the RTL | The fixed-point curve comes from the bit-exact Python model of the specification, not from simulation of the RTL. The RTL matches the independent SystemVerilog model bit for bit in the noisy tests, but the two Python and SystemVerilog models have not been compared with each other. |
+| Accuracy test without the quality drop | `top_ber` sets FAIL_LIMIT to 0, because relocking after failed blocks near the crossing loses blocks that the float model never loses. `make accuracy-rtl` runs outside CI. |
 | Coverage not in CI | In Verilator the `blk_buf` and `iter_ctl` unit testbenches and `top_resets` fail while they pass in the simulator, and the measured run mixed source versions, so `make coverage` fails and its figures are provisional. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Three mutants waived, one over the limit of two | M29 (a narrower zero constant) and M30 (an inflated metric that never wins) are waived without a proof. The eqy proof of M25 (a reset value of the erased count) passed on the earlier conditioner and fails at one partition since its rework, so it is waived too. Reasons in `dv/mutants/waivers.txt`. |
