@@ -196,7 +196,7 @@ def run(args):
     rows = [r for r in rows if r["unit"] in enabled]
     build = os.environ.get("BUILD_DIR", os.path.join(ROOT, "build"))
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(enabled))}")
-    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "other"), 0)
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "undecided", "other"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), rows):
             note = ""
@@ -210,14 +210,17 @@ def run(args):
                 counts["waived"] += 1
             elif verdict == "SURVIVED":
                 counts["survived"] += 1
-            else:
+            elif verdict in ("NOT_BUILT", "LINE_GONE"):
                 counts["other"] += 1
+            else:
+                # A wall-clock time-out or a run without a verdict decides nothing
+                counts["undecided"] += 1
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
                   flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
-          f"{counts['other']} gone or not built")
-    if args.ci and counts["survived"]:
+          f"{counts['undecided']} undecided, {counts['other']} gone or not built")
+    if args.ci and (counts["survived"] or counts["undecided"]):
         return 1
     return 0
 
