@@ -205,14 +205,20 @@ Frame quality drop
 A block that was framed at a wrong phase matches its marker every time and
 still fails its checks. This happens with an all-zero payload, whose column
 parity rows 120, 124 and 127 repeat row 0, alignment word included. Such a
-block can even decode to a codeword, but its decoded alignment field is wrong.
+block can even decode to a codeword, but the decoder rewrites its alignment
+field. With the default alignment word the decoded field of such a block
+differs from the alignment word in 28 bits. A block at the true phase keeps
+its alignment field through the decoder, even when the channel is so noisy
+that the block is uncorrectable, because its marker matched before decoding.
+
 The framer therefore counts, in release order, the released blocks of its
-current lock that had no marker miss and are uncorrectable or fail the
-alignment check. Any other released block
-of the current lock resets the count. Blocks framed before the current lock
-are ignored. When the count reaches FAIL_LIMIT (0 disables the rule), the
-framer drops lock between the input words accepted in cycles R and R + 1,
-where R is the cycle of that block's word 0 on rx_out:
+current lock that had no marker miss and whose decoded alignment field differs
+from the alignment word in more than FAIL_DIST bits. The alignment word and
+FAIL_DIST are the values that the block sampled. Any other released block of
+the current lock resets the count, uncorrectable blocks included. Blocks
+framed before the current lock are ignored. When the count reaches FAIL_LIMIT
+(0 disables the rule), the framer drops lock between the input words accepted
+in cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
 
 * the framed block still arriving at that point completes and is flagged
   lock-lost,
@@ -239,8 +245,8 @@ that checks the marker of a framed block, and the loaded values apply to that
 check.
 
 Every other receive setting (GAIN, FLOOR, ERASE_LIMIT, the mean table, the
-alpha and beta tables, early termination and the alignment word used for the
-alignment check) is sampled once per framed block, in the block-start cycle
+alpha and beta tables, early termination, and the alignment word and FAIL_DIST
+used for the alignment check and the quality drop) is sampled once per framed block, in the block-start cycle
 S = t0 + FRM_DELAY, where t0 is the cycle that accepted the word holding the
 block's first bit. The sampled values are those written by accesses that
 completed in cycle S - 1 or earlier. A write completing in cycle S applies to
@@ -327,7 +333,8 @@ Error cases
      - Nothing is framed and nothing is output
    * - Decoder fails
      - Decisions are output, uncorrectable set
-   * - FAIL_LIMIT failed blocks with matching markers in a row
+   * - FAIL_LIMIT blocks in a row with matching markers and a decoded
+       alignment field more than FAIL_DIST bits off
      - Lock dropped, the block arriving is flagged lock-lost
    * - Wholly erased or all-zero block
      - low_confidence set, never clean
@@ -403,7 +410,10 @@ gets pslverr and has no effect.
      - FRAMER
      - RW
      - 5..0 THRESHOLD (8), 11..8 LOCK_COUNT (3), 15..12 UNLOCK_COUNT (5),
-       19..16 FAIL_LIMIT (4). A count written as 0 is stored as 1.
+       19..16 FAIL_LIMIT (4), 26..20 FAIL_DIST (16). A LOCK_COUNT or
+       UNLOCK_COUNT written as 0 is stored as 1. A FAIL_LIMIT of 0 is
+       stored as 0 and disables the quality drop. A FAIL_DIST of 64 or more
+       counts no block.
    * - 0x014
      - COND
      - RW

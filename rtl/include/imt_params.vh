@@ -66,6 +66,7 @@ localparam integer IMT_BLK_MIN_GAP    = 102;
 localparam integer IMT_THRESH_W       = 6;
 localparam integer IMT_COUNT_W        = 4;
 localparam integer IMT_EPOCH_W        = 3;
+localparam integer IMT_FAIL_DIST_W    = 7;
 
 // Block status word
 localparam integer IMT_ST_CLEAN       = 0;

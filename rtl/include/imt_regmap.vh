@@ -52,6 +52,7 @@ localparam [5:0]  IMT_THRESH_DEFAULT    = 6'd8;
 localparam [3:0]  IMT_LOCK_CNT_DEFAULT  = 4'd3;
 localparam [3:0]  IMT_UNLOCK_CNT_DEFAULT = 4'd5;
 localparam [3:0]  IMT_FAIL_LIM_DEFAULT  = 4'd4;
+localparam [6:0]  IMT_FAIL_DIST_DEFAULT = 7'd16;
 localparam [4:0]  IMT_GAIN_DEFAULT      = 5'd8;
 localparam [3:0]  IMT_FLOOR_DEFAULT     = 4'd1;
 localparam [14:0] IMT_ERASE_LIM_DEFAULT = 15'd2048;
