@@ -43,13 +43,15 @@ module imt_rx_framer (
   localparam integer AGE_W = 3;
   localparam integer DELAY = IMT_FRM_DELAY;
   localparam [AGE_W-1:0] IDLE_MAX = 3'd6;
-  localparam integer MARK_FIRST = 4;
+  localparam integer MARK_FIRST = 5;
   localparam integer MARK_STAGES = DELAY - MARK_FIRST + 1;
 
   // Marker spacing in words and offsets
   localparam [GRID_W-1:0] GRID_SKIP_NEAR = 7'd101;
   localparam [GRID_W-1:0] GRID_SKIP_FAR = 7'd102;
   localparam [LANE_W-1:0] BLOCK_SHIFT = 8'd64;
+  localparam integer SHIFT_LANES = 64;
+  localparam integer WRAP_LANES = 96;
   localparam [LANE_W-1:0] BLOCK_WRAP = 8'd96;
   localparam [LANE_W-1:0] SOB_PREV_MAX = 8'd62;
   localparam [LANE_W-1:0] SOB_PREV_SHIFT = 8'd97;
@@ -197,6 +199,7 @@ module imt_rx_framer (
   reg  [1:0]               frm_state_q;
   reg  [GRID_W-1:0]        frm_grid_cnt_q;
   reg  [LANE_W-1:0]        frm_grid_off_q;
+  reg  [LANES-1:0]         frm_grid_above_q;
   reg                      frm_grid_pend_q;
   reg  [IMT_COUNT_W-1:0]   frm_match_cnt_q;
   reg  [IMT_COUNT_W-1:0]   frm_miss_cnt_q;
@@ -205,6 +208,7 @@ module imt_rx_framer (
   reg                      frm_shadow_q;
   reg  [GRID_W-1:0]        frm_shadow_cnt_q;
   reg  [LANE_W-1:0]        frm_shadow_off_q;
+  reg  [LANES-1:0]         frm_shadow_above_q;
   reg                      frm_eob_pend_q;
   reg  [GRID_W-1:0]        frm_eob_cnt_q;
   reg  [LANE_W-1:0]        frm_eob_lane_q;
@@ -228,10 +232,22 @@ module imt_rx_framer (
 
   wire [PAD_W-1:0]         match_pad = {{PAD_W-LANES{1'b0}}, srch_match_s3};
 
+  // Lock rule masks, thermometers from offset 0
+  reg  [LANES-1:0]         fired_mask;
+  reg  [LANES-1:0]         last_mask;
+
+  always @(*) begin
+    for (offset = 0; offset < LANES; offset = offset + 1) begin
+      fired_mask[offset] = offset <= fired_limit;
+      last_mask[offset]  = last_reach && offset <= last_limit;
+    end
+  end
+
   // Next state
   reg  [1:0]               st;
   reg  [GRID_W-1:0]        grid_cnt;
   reg  [LANE_W-1:0]        grid_off;
+  reg  [LANES-1:0]         grid_above;
   reg                      grid_pend;
   reg  [IMT_COUNT_W-1:0]   match_cnt;
   reg  [IMT_COUNT_W-1:0]   miss_cnt;
@@ -256,7 +272,7 @@ module imt_rx_framer (
   // Marks into the delay line
   reg                      mark_sob;
   reg  [MARK_STAGES-1:0]   mark_sob_sel;
-  reg  [LANE_W-1:0]        mark_sob_lane;
+  reg  [LANE_W-1:0]        mark_sob_off;
   reg                      mark_eob;
   reg  [LANE_W-1:0]        mark_eob_lane;
   reg                      mark_lost;
@@ -270,13 +286,12 @@ module imt_rx_framer (
   reg  [LANE_W:0]          found;
   reg                      lock_en;
   reg  [LANE_W-1:0]        lock_off;
-  reg  [LANE_W-1:0]        lock_sob;
+  reg  [GRID_W+LANE_W-1:0] lock_next;
+  reg  [LANES-1:0]         lock_next_above;
   reg                      lock_here;
   reg                      lock_fired;
   reg                      lock_last;
-  reg  [LANE_W-1:0]        grid_sob_lane;
   reg                      sob_here;
-  reg  [LANE_W-1:0]        sob_lane;
   reg                      fired;
   reg                      framed;
   reg                      take_shadow;
@@ -291,152 +306,164 @@ module imt_rx_framer (
   wire [GRID_W+LANE_W-1:0] rec_late_next = frm_rec_next_q;
   reg                      rec_found;
   reg  [GRID_W+LANE_W-1:0] rec_next;
+  reg  [LANES-1:0]         rec_next_above;
+  reg  [LANES-1:0]         frm_rec_above_q;
 
   wire                     shadow_in = frm_shadow_q || rec_late;
   wire [GRID_W-1:0]        shadow_cnt_in = frm_shadow_q ? frm_shadow_cnt_q : rec_late_next[LANE_W +: GRID_W];
   wire [LANE_W-1:0]        shadow_off_in = frm_shadow_q ? frm_shadow_off_q : rec_late_next[LANE_W-1:0];
+  wire [LANES-1:0]         shadow_above_in = frm_shadow_q ? frm_shadow_above_q : frm_rec_above_q;
   wire                     take_shadow_early = qd_drop_s3 && shadow_in
                                                && !(srch_valid_s3 && frm_write_s3);
 
   // Candidate offsets, above the tracked position and anywhere in the word
   wire                     grid_first;
-  wire [LANES-1:0]         grid_first_hot;
   wire [LANE_W-1:0]        grid_first_off;
-  wire [LANE_W-1:0]        grid_first_sob;
+  wire                     grid_first_here;
+  wire                     grid_first_fired;
+  wire                     grid_first_last;
   wire [GRID_W+LANE_W-1:0] grid_first_next;
+  wire [LANES-1:0]         grid_first_next_above;
   wire                     grid_second;
   wire [GRID_W+LANE_W-1:0] grid_second_next;
+  wire [LANES-1:0]         grid_second_next_above;
   wire                     held_first;
-  wire [LANES-1:0]         held_first_hot;
   wire [LANE_W-1:0]        held_first_off;
-  wire [LANE_W-1:0]        held_first_sob;
+  wire                     held_first_here;
+  wire                     held_first_fired;
+  wire                     held_first_last;
   wire [GRID_W+LANE_W-1:0] held_first_next;
+  wire [LANES-1:0]         held_first_next_above;
   wire                     held_second;
   wire [GRID_W+LANE_W-1:0] held_second_next;
+  wire [LANES-1:0]         held_second_next_above;
   wire                     record_first;
-  wire [LANES-1:0]         record_first_hot;
   wire [LANE_W-1:0]        record_first_off;
-  wire [LANE_W-1:0]        record_first_sob;
+  wire                     record_first_here;
+  wire                     record_first_fired;
+  wire                     record_first_last;
   wire [GRID_W+LANE_W-1:0] record_first_next;
+  wire [LANES-1:0]         record_first_next_above;
   wire                     record_second;
   wire [GRID_W+LANE_W-1:0] record_second_next;
+  wire [LANES-1:0]         record_second_next_above;
   wire                     shadow_first;
-  wire [LANES-1:0]         shadow_first_hot;
   wire [LANE_W-1:0]        shadow_first_off;
-  wire [LANE_W-1:0]        shadow_first_sob;
   wire [GRID_W+LANE_W-1:0] shadow_first_next;
+  wire [LANES-1:0]         shadow_first_next_above;
   wire                     shadow_second;
   wire [GRID_W+LANE_W-1:0] shadow_second_next;
+  wire [LANES-1:0]         shadow_second_next_above;
   wire                     bound_first;
-  wire [LANES-1:0]         bound_first_hot;
   wire [LANE_W-1:0]        bound_first_off;
-  wire [LANE_W-1:0]        bound_first_sob;
   wire [GRID_W+LANE_W-1:0] bound_first_next;
+  wire [LANES-1:0]         bound_first_next_above;
   wire                     bound_second;
   wire [GRID_W+LANE_W-1:0] bound_second_next;
+  wire [LANES-1:0]         bound_second_next_above;
   wire                     any_first;
-  wire [LANES-1:0]         any_first_hot;
   wire [LANE_W-1:0]        any_first_off;
-  wire [LANE_W-1:0]        any_first_sob;
+  wire                     any_first_here;
+  wire                     any_first_fired;
+  wire                     any_first_last;
   wire [GRID_W+LANE_W-1:0] any_first_next;
+  wire [LANES-1:0]         any_first_next_above;
   wire                     any_second;
   wire [GRID_W+LANE_W-1:0] any_second_next;
+  wire [LANES-1:0]         any_second_next_above;
 
   // Search above the grid position, the held shadow candidate and the recorded
   // one, and select among the results. The quality drop and the shadow flag then
   // act at the tail of the search and never at its bound.
   imt_rx_framer_pick u_pick_bound (
     .pick_match       (srch_match_s3),
-    .pick_lo_en       (1'b1),
-    .pick_lo          (frm_grid_off_q),
+    .pick_above       (frm_grid_above_q),
+    .pick_fired_mask  (fired_mask),
+    .pick_last_mask   (last_mask),
     .pick_first       (grid_first),
-    .pick_first_hot   (grid_first_hot),
     .pick_first_off   (grid_first_off),
-    .pick_first_sob   (grid_first_sob),
+    .pick_first_here  (grid_first_here),
+    .pick_first_fired (grid_first_fired),
+    .pick_first_last  (grid_first_last),
     .pick_first_next  (grid_first_next),
+    .pick_first_next_above (grid_first_next_above),
     .pick_second      (grid_second),
-    .pick_second_next (grid_second_next)
+    .pick_second_next (grid_second_next),
+    .pick_second_next_above (grid_second_next_above)
   );
 
   imt_rx_framer_pick u_pick_held (
     .pick_match       (srch_match_s3),
-    .pick_lo_en       (1'b1),
-    .pick_lo          (frm_shadow_off_q),
+    .pick_above       (frm_shadow_above_q),
+    .pick_fired_mask  (fired_mask),
+    .pick_last_mask   (last_mask),
     .pick_first       (held_first),
-    .pick_first_hot   (held_first_hot),
     .pick_first_off   (held_first_off),
-    .pick_first_sob   (held_first_sob),
+    .pick_first_here  (held_first_here),
+    .pick_first_fired (held_first_fired),
+    .pick_first_last  (held_first_last),
     .pick_first_next  (held_first_next),
+    .pick_first_next_above (held_first_next_above),
     .pick_second      (held_second),
-    .pick_second_next (held_second_next)
+    .pick_second_next (held_second_next),
+    .pick_second_next_above (held_second_next_above)
   );
 
   imt_rx_framer_pick u_pick_record (
     .pick_match       (srch_match_s3),
-    .pick_lo_en       (1'b1),
-    .pick_lo          (rec_late_next[LANE_W-1:0]),
+    .pick_above       (frm_rec_above_q),
+    .pick_fired_mask  (fired_mask),
+    .pick_last_mask   (last_mask),
     .pick_first       (record_first),
-    .pick_first_hot   (record_first_hot),
     .pick_first_off   (record_first_off),
-    .pick_first_sob   (record_first_sob),
+    .pick_first_here  (record_first_here),
+    .pick_first_fired (record_first_fired),
+    .pick_first_last  (record_first_last),
     .pick_first_next  (record_first_next),
+    .pick_first_next_above (record_first_next_above),
     .pick_second      (record_second),
-    .pick_second_next (record_second_next)
+    .pick_second_next (record_second_next),
+    .pick_second_next_above (record_second_next_above)
   );
 
   imt_rx_framer_pick u_pick_any (
     .pick_match       (srch_match_s3),
-    .pick_lo_en       (1'b0),
-    .pick_lo          ({LANE_W{1'b0}}),
+    .pick_above       ({LANES{1'b1}}),
+    .pick_fired_mask  (fired_mask),
+    .pick_last_mask   (last_mask),
     .pick_first       (any_first),
-    .pick_first_hot   (any_first_hot),
     .pick_first_off   (any_first_off),
-    .pick_first_sob   (any_first_sob),
+    .pick_first_here  (any_first_here),
+    .pick_first_fired (any_first_fired),
+    .pick_first_last  (any_first_last),
     .pick_first_next  (any_first_next),
+    .pick_first_next_above (any_first_next_above),
     .pick_second      (any_second),
-    .pick_second_next (any_second_next)
+    .pick_second_next (any_second_next),
+    .pick_second_next_above (any_second_next_above)
   );
 
   assign shadow_first = frm_shadow_q ? held_first : record_first;
-  assign shadow_first_hot = frm_shadow_q ? held_first_hot : record_first_hot;
   assign shadow_first_off = frm_shadow_q ? held_first_off : record_first_off;
-  assign shadow_first_sob = frm_shadow_q ? held_first_sob : record_first_sob;
   assign shadow_first_next = frm_shadow_q ? held_first_next : record_first_next;
   assign shadow_second = frm_shadow_q ? held_second : record_second;
   assign shadow_second_next = frm_shadow_q ? held_second_next : record_second_next;
+  assign shadow_first_next_above = frm_shadow_q ? held_first_next_above : record_first_next_above;
+  assign shadow_second_next_above = frm_shadow_q ? held_second_next_above : record_second_next_above;
   assign bound_first = take_shadow_early ? shadow_first : grid_first;
-  assign bound_first_hot = take_shadow_early ? shadow_first_hot : grid_first_hot;
   assign bound_first_off = take_shadow_early ? shadow_first_off : grid_first_off;
-  assign bound_first_sob = take_shadow_early ? shadow_first_sob : grid_first_sob;
   assign bound_first_next = take_shadow_early ? shadow_first_next : grid_first_next;
   assign bound_second = take_shadow_early ? shadow_second : grid_second;
   assign bound_second_next = take_shadow_early ? shadow_second_next : grid_second_next;
+  assign bound_first_next_above = take_shadow_early ? shadow_first_next_above : grid_first_next_above;
+  assign bound_second_next_above = take_shadow_early ? shadow_second_next_above : grid_second_next_above;
 
-  // Test the lock rules on the one-hot first matches, beside their encoding
-  reg  [LANES-1:0]         fired_mask;
-  reg  [LANES-1:0]         last_mask;
-  reg  [LANES-1:0]         here_mask;
-
-  always @(*) begin
-    for (offset = 0; offset < LANES; offset = offset + 1) begin
-      fired_mask[offset] = offset <= fired_limit;
-      last_mask[offset]  = last_reach && offset <= last_limit;
-      here_mask[offset]  = offset > SOB_PREV_MAX;
-    end
-  end
-
-  wire                     bound_first_here = |(bound_first_hot & here_mask);
-  wire                     bound_first_fired = |(bound_first_hot & fired_mask);
-  wire                     bound_first_last = |(bound_first_hot & last_mask);
-  wire                     any_first_here = |(any_first_hot & here_mask);
-  wire                     any_first_fired = |(any_first_hot & fired_mask);
-  wire                     any_first_last = |(any_first_hot & last_mask);
-
-  // Lanes of the block start that the grid position and the shadow candidate mark
-  wire [LANE_W-1:0]        grid_sob_q = frm_grid_off_q > SOB_PREV_MAX ? frm_grid_off_q - EOB_SHIFT
-                                                                     : frm_grid_off_q + SOB_PREV_SHIFT;
-  wire [LANE_W-1:0]        shadow_sob_in = shadow_off_in > SOB_PREV_MAX ? shadow_off_in - EOB_SHIFT
-                                                                       : shadow_off_in + SOB_PREV_SHIFT;
+  wire                     shadow_first_here = frm_shadow_q ? held_first_here : record_first_here;
+  wire                     shadow_first_fired = frm_shadow_q ? held_first_fired : record_first_fired;
+  wire                     shadow_first_last = frm_shadow_q ? held_first_last : record_first_last;
+  wire                     bound_first_here = take_shadow_early ? shadow_first_here : grid_first_here;
+  wire                     bound_first_fired = take_shadow_early ? shadow_first_fired : grid_first_fired;
+  wire                     bound_first_last = take_shadow_early ? shadow_first_last : grid_first_last;
 
   function [3:0] erase_count;
     input [IMT_ERASE_GROUPS-1:0] flags;
@@ -445,6 +472,22 @@ module imt_rx_framer (
       erase_count = 4'd0;
       for (g = 0; g < IMT_ERASE_GROUPS; g = g + 1) begin
         erase_count = erase_count + {3'd0, flags[g]};
+      end
+    end
+  endfunction
+
+  // Thermometer of the next marker, from the prefix form of an offset (bit i
+  // set for every i at or above it)
+  function [LANES-1:0] above_next;
+    input [LANES-1:0] from;
+    integer l;
+    begin
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (from[WRAP_LANES-1]) begin
+          above_next[l] = l > SHIFT_LANES && from[(l-SHIFT_LANES-1+LANES)%LANES];
+        end else begin
+          above_next[l] = l + WRAP_LANES > LANES || from[(l+WRAP_LANES-1)%LANES];
+        end
       end
     end
   endfunction
@@ -465,6 +508,7 @@ module imt_rx_framer (
     st            = frm_state_q;
     grid_cnt      = frm_grid_cnt_q;
     grid_off      = frm_grid_off_q;
+    grid_above    = frm_grid_above_q;
     grid_pend     = frm_grid_pend_q;
     match_cnt     = frm_match_cnt_q;
     miss_cnt      = frm_miss_cnt_q;
@@ -487,7 +531,7 @@ module imt_rx_framer (
     sm_loss       = 1'b0;
     mark_sob      = 1'b0;
     mark_sob_sel  = {MARK_STAGES{1'b0}};
-    mark_sob_lane = {LANE_W{1'b0}};
+    mark_sob_off  = {LANE_W{1'b0}};
     mark_eob      = 1'b0;
     mark_eob_lane = {LANE_W{1'b0}};
     mark_lost     = 1'b0;
@@ -499,13 +543,12 @@ module imt_rx_framer (
     found         = {1'b0, {LANE_W{1'b0}}};
     lock_en       = 1'b0;
     lock_off      = {LANE_W{1'b0}};
-    lock_sob      = {LANE_W{1'b0}};
+    lock_next     = {GRID_W+LANE_W{1'b0}};
+    lock_next_above = {LANES{1'b0}};
     lock_here     = 1'b0;
     lock_fired    = 1'b0;
     lock_last     = 1'b0;
-    grid_sob_lane = take_shadow_early ? shadow_sob_in : grid_sob_q;
     sob_here      = 1'b0;
-    sob_lane      = {LANE_W{1'b0}};
     fired         = 1'b0;
     framed        = 1'b0;
     take_shadow   = 1'b0;
@@ -526,6 +569,7 @@ module imt_rx_framer (
         st        = ST_VERIFY;
         grid_cnt  = shadow_cnt_in;
         grid_off  = shadow_off_in;
+        grid_above = shadow_above_in;
         grid_pend = 1'b0;
         match_cnt = 4'd1;
         if (frm_lock_cnt_s3 <= 4'd1) begin
@@ -572,13 +616,12 @@ module imt_rx_framer (
         ST_LOCKED: begin
           // Start the next block of the grid
           if ((grid_cnt == 7'd1 && grid_off <= SOB_PREV_MAX) || (hit && grid_off > SOB_PREV_MAX)) begin
-            sob_lane = grid_sob_lane;
             framed   = !eob_pend && !(fired && (hit ? {1'b0, grid_off} <= fired_limit
                                                     : fired_reach && grid_off <= fired_far_limit));
             if (framed) begin
               mark_sob        = 1'b1;
               mark_sob_sel[0] = 1'b1;
-              mark_sob_lane   = sob_lane;
+              mark_sob_off    = grid_off;
               eob_pend        = 1'b1;
               eob_cnt         = hit ? GRID_SKIP_NEAR : GRID_SKIP_FAR;
               eob_lane        = grid_off;
@@ -617,6 +660,7 @@ module imt_rx_framer (
               record_en    = 1'b1;
               record_sel   = 4'b0001 << REC_BOUND_FIRST;
               {grid_cnt, grid_off} = next_marker(grid_off);
+              grid_above = above_next({1'b1, grid_above[LANES-1:1]});
               tgt_framed   = 1'b0;
             end
           end else begin
@@ -635,13 +679,15 @@ module imt_rx_framer (
               if (match_cnt >= frm_lock_cnt_s3) begin
                 lock_en    = 1'b1;
                 lock_off   = grid_off;
-                lock_sob   = grid_sob_lane;
+                lock_next  = next_marker(grid_off);
+                lock_next_above = above_next({1'b1, grid_above[LANES-1:1]});
                 lock_here  = grid_off > SOB_PREV_MAX;
                 lock_fired = {1'b0, grid_off} <= fired_limit;
                 lock_last  = last_reach && grid_off <= last_limit;
                 record_sel = 4'b0001 << REC_BOUND_FIRST;
               end else begin
                 {grid_cnt, grid_off} = next_marker(grid_off);
+                grid_above = above_next({1'b1, grid_above[LANES-1:1]});
               end
             end else begin
               st         = ST_HUNT;
@@ -675,7 +721,8 @@ module imt_rx_framer (
           if (frm_lock_cnt_s3 <= 4'd1) begin
             lock_en    = 1'b1;
             lock_off   = found[LANE_W-1:0];
-            lock_sob   = hunt_lo_en ? bound_first_sob : any_first_sob;
+            lock_next  = hunt_lo_en ? bound_first_next : any_first_next;
+            lock_next_above = hunt_lo_en ? bound_first_next_above : any_first_next_above;
             lock_here  = hunt_lo_en ? bound_first_here : any_first_here;
             lock_fired = hunt_lo_en ? bound_first_fired : any_first_fired;
             lock_last  = hunt_lo_en ? bound_first_last : any_first_last;
@@ -683,7 +730,8 @@ module imt_rx_framer (
           end else begin
             st        = ST_VERIFY;
             match_cnt = 4'd1;
-            {grid_cnt, grid_off} = next_marker(found[LANE_W-1:0]);
+            {grid_cnt, grid_off} = hunt_lo_en ? bound_first_next : any_first_next;
+            grid_above = hunt_lo_en ? bound_first_next_above : any_first_next_above;
           end
         end
       end
@@ -697,11 +745,11 @@ module imt_rx_framer (
         fail_lim   = frm_fail_lim_s3;
         sob_done   = 1'b0;
         tgt_framed = 1'b0;
-        {grid_cnt, grid_off} = next_marker(lock_off);
+        {grid_cnt, grid_off} = lock_next;
+        grid_above = lock_next_above;
         shadow       = 1'b0;
         record_en    = 1'b1;
         sob_here     = lock_here;
-        sob_lane     = lock_sob;
         if (sob_here) begin
           framed   = !eob_pend && !(fired && lock_fired);
         end else begin
@@ -711,7 +759,7 @@ module imt_rx_framer (
         if (framed) begin
           mark_sob      = 1'b1;
           mark_sob_sel  = sob_here ? 5'b00001 : (5'b00001 << frm_age_s3);
-          mark_sob_lane = sob_lane;
+          mark_sob_off  = lock_off;
           eob_pend      = 1'b1;
           eob_cnt       = GRID_SKIP_NEAR;
           eob_lane      = lock_off;
@@ -747,11 +795,16 @@ module imt_rx_framer (
               | ({GRID_W+LANE_W{record_sel[REC_BOUND_SECOND]}} & bound_second_next)
               | ({GRID_W+LANE_W{record_sel[REC_ANY_FIRST]}} & any_first_next)
               | ({GRID_W+LANE_W{record_sel[REC_ANY_SECOND]}} & any_second_next);
+    rec_next_above = ({LANES{record_sel[REC_BOUND_FIRST]}} & bound_first_next_above)
+                   | ({LANES{record_sel[REC_BOUND_SECOND]}} & bound_second_next_above)
+                   | ({LANES{record_sel[REC_ANY_FIRST]}} & any_first_next_above)
+                   | ({LANES{record_sel[REC_ANY_SECOND]}} & any_second_next_above);
   end
 
   always @(posedge clk) begin
     frm_rec_found_q <= rec_found;
     frm_rec_next_q  <= rec_next;
+    frm_rec_above_q <= rec_next_above;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -759,6 +812,7 @@ module imt_rx_framer (
       frm_state_q         <= ST_HUNT;
       frm_grid_cnt_q      <= {GRID_W{1'b0}};
       frm_grid_off_q      <= {LANE_W{1'b0}};
+      frm_grid_above_q    <= {{LANES-1{1'b1}}, 1'b0};
       frm_grid_pend_q     <= 1'b0;
       frm_match_cnt_q     <= 4'd0;
       frm_miss_cnt_q      <= 4'd0;
@@ -767,6 +821,7 @@ module imt_rx_framer (
       frm_shadow_q        <= 1'b0;
       frm_shadow_cnt_q    <= {GRID_W{1'b0}};
       frm_shadow_off_q    <= {LANE_W{1'b0}};
+      frm_shadow_above_q  <= {{LANES-1{1'b1}}, 1'b0};
       frm_eob_pend_q      <= 1'b0;
       frm_eob_cnt_q       <= {GRID_W{1'b0}};
       frm_eob_lane_q      <= {LANE_W{1'b0}};
@@ -781,6 +836,7 @@ module imt_rx_framer (
       frm_state_q         <= st;
       frm_grid_cnt_q      <= grid_cnt;
       frm_grid_off_q      <= grid_off;
+      frm_grid_above_q    <= grid_above;
       frm_grid_pend_q     <= grid_pend;
       frm_match_cnt_q     <= match_cnt;
       frm_miss_cnt_q      <= miss_cnt;
@@ -789,6 +845,7 @@ module imt_rx_framer (
       frm_shadow_q        <= shadow;
       frm_shadow_cnt_q    <= shadow_cnt;
       frm_shadow_off_q    <= shadow_off;
+      frm_shadow_above_q  <= shadow_above_in;
       frm_eob_pend_q      <= eob_pend;
       frm_eob_cnt_q       <= eob_cnt;
       frm_eob_lane_q      <= eob_lane;
@@ -866,6 +923,42 @@ module imt_rx_framer (
     end
   end
 
+  // Register the marks, and turn the block-start offset into its lane a cycle
+  // after the decision to keep the encoder off the search path
+  reg                      mark_sob_s4;
+  reg  [MARK_STAGES-1:0]   mark_sob_sel_s4;
+  reg  [LANE_W-1:0]        mark_sob_off_s4;
+  reg                      mark_eob_s4;
+  reg  [LANE_W-1:0]        mark_eob_lane_s4;
+  reg                      mark_lost_s4;
+  reg                      mark_miss_s4;
+  reg  [IMT_EPOCH_W-1:0]   mark_epoch_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_sob_s4      <= 1'b0;
+      mark_sob_sel_s4  <= {MARK_STAGES{1'b0}};
+      mark_sob_off_s4  <= {LANE_W{1'b0}};
+      mark_eob_s4      <= 1'b0;
+      mark_eob_lane_s4 <= {LANE_W{1'b0}};
+      mark_lost_s4     <= 1'b0;
+      mark_miss_s4     <= 1'b0;
+      mark_epoch_s4    <= {IMT_EPOCH_W{1'b0}};
+    end else begin
+      mark_sob_s4      <= mark_sob;
+      mark_sob_sel_s4  <= mark_sob_sel;
+      mark_sob_off_s4  <= mark_sob_off;
+      mark_eob_s4      <= mark_eob;
+      mark_eob_lane_s4 <= mark_eob_lane;
+      mark_lost_s4     <= mark_lost;
+      mark_miss_s4     <= mark_miss;
+      mark_epoch_s4    <= mark_epoch;
+    end
+  end
+
+  wire [LANE_W-1:0]        mark_sob_lane_s4 = mark_sob_off_s4 > SOB_PREV_MAX ? mark_sob_off_s4 - EOB_SHIFT
+                                                                            : mark_sob_off_s4 + SOB_PREV_SHIFT;
+
   // Delay line
   always @(posedge clk) begin
     dl_llr[1]   <= rx_in_llr;
@@ -896,19 +989,19 @@ module imt_rx_framer (
         dl_valid[stage] <= dl_valid[stage-1];
       end
 
-      // Mark the current word on its way into stage four
-      dl_sob[MARK_FIRST]      <= mark_sob && mark_sob_sel[0];
-      dl_sob_lane[MARK_FIRST] <= mark_sob_sel[0] ? mark_sob_lane : {LANE_W{1'b0}};
-      dl_eob[MARK_FIRST]      <= mark_eob;
-      dl_eob_lane[MARK_FIRST] <= mark_eob_lane;
-      dl_lost[MARK_FIRST]     <= mark_lost;
-      dl_miss[MARK_FIRST]     <= mark_miss;
-      dl_epoch[MARK_FIRST]    <= mark_epoch;
+      // Mark the decided word on its way into stage five
+      dl_sob[MARK_FIRST]      <= mark_sob_s4 && mark_sob_sel_s4[0];
+      dl_sob_lane[MARK_FIRST] <= mark_sob_sel_s4[0] ? mark_sob_lane_s4 : {LANE_W{1'b0}};
+      dl_eob[MARK_FIRST]      <= mark_eob_s4;
+      dl_eob_lane[MARK_FIRST] <= mark_eob_lane_s4;
+      dl_lost[MARK_FIRST]     <= mark_lost_s4;
+      dl_miss[MARK_FIRST]     <= mark_miss_s4;
+      dl_epoch[MARK_FIRST]    <= mark_epoch_s4;
 
       // Shift the older words, placing a late block start on the word that holds it
       for (stage = MARK_FIRST + 1; stage <= DELAY; stage = stage + 1) begin
-        dl_sob[stage]      <= dl_sob[stage-1] || (mark_sob && mark_sob_sel[stage-MARK_FIRST]);
-        dl_sob_lane[stage] <= mark_sob_sel[stage-MARK_FIRST] ? mark_sob_lane : dl_sob_lane[stage-1];
+        dl_sob[stage]      <= dl_sob[stage-1] || (mark_sob_s4 && mark_sob_sel_s4[stage-MARK_FIRST]);
+        dl_sob_lane[stage] <= mark_sob_sel_s4[stage-MARK_FIRST] ? mark_sob_lane_s4 : dl_sob_lane[stage-1];
         dl_eob[stage]      <= dl_eob[stage-1];
         dl_eob_lane[stage] <= dl_eob_lane[stage-1];
         dl_lost[stage]     <= dl_lost[stage-1];

@@ -10,7 +10,9 @@ module imt_rel_props_checker (
     input logic [1:0] rel_next
 );
 
-  localparam int REL_DELAY = 301;
+  `include "imt_params.vh"
+
+  localparam int REL_DELAY = IMT_L_REL - IMT_OUT_REL_LAT - IMT_FRM_DELAY - IMT_COND_DELAY;
   localparam int BLK_MIN_GAP = 102;
 
   logic eob_parity;

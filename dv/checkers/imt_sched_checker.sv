@@ -1,8 +1,8 @@
 // Schedule and storage assertions
 
 module imt_sched_checker #(
-    parameter int TA_MIN     = 16,
-    parameter int TA_MAX     = 47,
+    parameter int TA_MIN     = 17,
+    parameter int TA_MAX     = 48,
     parameter int OUT_WR_LAT = 1
 ) (
     input logic clk,

@@ -248,7 +248,7 @@ class imt_rx_model;
     seq = (seq + 1) % 256;
     b.start = start;
     b.first_cycle = first_cycle;
-    b.sample_cycle = first_cycle + 8;
+    b.sample_cycle = first_cycle + IMT_FRM_DELAY;
     b.epoch = epoch;
     filling.push_back(b);
     last_end = start + 16383;

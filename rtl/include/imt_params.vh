@@ -54,7 +54,7 @@ localparam integer IMT_DECODE_CYCLES  = 192;
 localparam integer IMT_READOUT_CYCLES = 64;
 
 // Receive pipeline timing (cycles)
-localparam integer IMT_FRM_DELAY      = 8;
+localparam integer IMT_FRM_DELAY      = 9;
 localparam integer IMT_FRM_SPLIT_MAX  = 4;
 localparam integer IMT_FRM_LOCK_LAT   = 4;
 localparam integer IMT_COND_DELAY     = 3;

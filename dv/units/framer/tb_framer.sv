@@ -4,7 +4,7 @@ module tb_framer;
 
   localparam int LANES = 160;
   localparam int BLOCK = 16384;
-  localparam int DELAY = 8;
+  localparam int DELAY = 9;
   localparam int SPLIT_MAX = 4;
   localparam longint WATCHDOG = 2_000_000;
   localparam logic [63:0] ALIGN_DEFAULT = 64'hB5D3_8A1E_6C47_F902;

@@ -12,8 +12,8 @@ module tb_iter_ctl;
   localparam int REL_OFFSET = IMT_L_REL - IMT_OUT_REL_LAT;
   localparam int OUT_WR_LAT = 1;
   localparam int OUT_RD_LAST = 88;
-  localparam int TA_MIN = 16;
-  localparam int TA_MAX = 47;
+  localparam int TA_MIN = A_TO_EOB + 5;
+  localparam int TA_MAX = A_TO_EOB + 36;
 
   logic clk = 1'b0;
   logic rst_n;
