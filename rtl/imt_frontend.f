@@ -1,5 +1,9 @@
 +incdir+rtl/include
+rtl/imt_rx_framer_line.v
 rtl/imt_rx_framer_search.v
 rtl/imt_rx_framer_pick.v
+rtl/imt_rx_framer_cand.v
+rtl/imt_rx_framer_lock.v
+rtl/imt_rx_framer_quality.v
 rtl/imt_rx_framer.v
 rtl/imt_llr_cond.v

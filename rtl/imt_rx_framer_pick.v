@@ -1,20 +1,20 @@
 // Framer first and second match above a bound
 
 module imt_rx_framer_pick (
-  input  wire [159:0] pick_match,
-  input  wire [159:0] pick_above,
-  input  wire [159:0] pick_fired_mask,
-  input  wire [159:0] pick_last_mask,
-  output wire         pick_first,
-  output wire [7:0]   pick_first_off,
-  output wire [14:0]  pick_first_next,
-  output wire [159:0] pick_first_next_above,
-  output wire         pick_first_here,
-  output wire         pick_first_fired,
-  output wire         pick_first_last,
-  output wire         pick_second,
-  output wire [14:0]  pick_second_next,
-  output wire [159:0] pick_second_next_above
+    input  wire [159:0] pick_match,
+    input  wire [159:0] pick_above,
+    input  wire [159:0] pick_fired_mask,
+    input  wire [159:0] pick_last_mask,
+    output wire         pick_first,
+    output wire [  7:0] pick_first_off,
+    output wire [ 14:0] pick_first_next,
+    output wire [159:0] pick_first_next_above,
+    output wire         pick_first_here,
+    output wire         pick_first_fired,
+    output wire         pick_first_last,
+    output wire         pick_second,
+    output wire [ 14:0] pick_second_next,
+    output wire [159:0] pick_second_next_above
 );
 
   `include "imt_params.vh"
@@ -34,14 +34,14 @@ module imt_rx_framer_pick (
   integer bit_index;
   integer next_code;
 
-  reg  [LANES-1:0] masked;
-  reg  [LANES-1:0] seen;
-  reg  [LANES-1:0] twice;
-  reg  [LANES-1:0] first_hot;
-  reg  [LANES-1:0] second_hot;
-  reg  [LANE_W-1:0] first_off;
-  reg  [NEXT_W-1:0] first_next;
-  reg  [NEXT_W-1:0] second_next;
+  reg [LANES-1:0] masked;
+  reg [LANES-1:0] seen;
+  reg [LANES-1:0] twice;
+  reg [LANES-1:0] first_hot;
+  reg [LANES-1:0] second_hot;
+  reg [LANE_W-1:0] first_off;
+  reg [NEXT_W-1:0] first_next;
+  reg [NEXT_W-1:0] second_next;
 
   // Keep offsets above the bound
   always @(*) begin
@@ -52,7 +52,7 @@ module imt_rx_framer_pick (
   // the next set offset. Both prefixes run side by side, to keep the second
   // match off a second chain.
   always @(*) begin
-    seen = masked;
+    seen  = masked;
     twice = {LANES{1'b0}};
     for (span = 1; span < LANES; span = span * 2) begin
       twice = twice | (twice << span) | (seen & (seen << span));
@@ -122,10 +122,10 @@ module imt_rx_framer_pick (
   assign pick_first_next_above  = next_above(seen);
   assign pick_second_next_above = next_above(twice);
 
-  assign pick_first       = |masked;
-  assign pick_first_off   = first_off;
-  assign pick_first_next  = first_next;
-  assign pick_second      = twice[LANES-1];
-  assign pick_second_next = second_next;
+  assign pick_first             = |masked;
+  assign pick_first_off         = first_off;
+  assign pick_first_next        = first_next;
+  assign pick_second            = twice[LANES-1];
+  assign pick_second_next       = second_next;
 
 endmodule

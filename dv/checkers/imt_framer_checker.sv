@@ -1,24 +1,24 @@
 // Framer assertions
 
 module imt_framer_checker (
-  input logic         clk,
-  input logic         rst_n,
-  input logic         frm_valid,
-  input logic         frm_sob,
-  input logic [7:0]   frm_sob_lane,
-  input logic         frm_eob,
-  input logic [7:0]   frm_eob_lane,
-  input logic [3:0]   cfg_lock_count,
-  input logic [3:0]   cfg_unlock_count,
-  input logic [3:0]   frm_lock_cnt_s3,
-  input logic [3:0]   frm_unlock_cnt_s3,
-  input logic         mark_sob,
-  input logic [4:0]   mark_sob_sel,
-  input logic         record_en,
-  input logic [3:0]   record_sel,
-  input logic         qd_drop_s3,
-  input logic [1:0]   frm_state_q,
-  input logic         rx_lock
+    input logic       clk,
+    input logic       rst_n,
+    input logic       frm_valid,
+    input logic       frm_sob,
+    input logic [7:0] frm_sob_lane,
+    input logic       frm_eob,
+    input logic [7:0] frm_eob_lane,
+    input logic [3:0] cfg_lock_count,
+    input logic [3:0] cfg_unlock_count,
+    input logic [3:0] frm_lock_cnt_s3,
+    input logic [3:0] frm_unlock_cnt_s3,
+    input logic       mark_sob,
+    input logic [4:0] mark_sob_sel,
+    input logic       record_en,
+    input logic [3:0] record_sel,
+    input logic       qd_drop_s3,
+    input logic [1:0] frm_state_q,
+    input logic       rx_lock
 );
 
   localparam int LANES = 160;
@@ -45,7 +45,7 @@ module imt_framer_checker (
           open_q  <= 1'b1;
           lanes_q <= LANES - frm_sob_lane;
         end else if (frm_eob) begin
-          open_q  <= 1'b0;
+          open_q <= 1'b0;
         end else if (open_q) begin
           lanes_q <= lanes_q + LANES;
         end
@@ -54,70 +54,135 @@ module imt_framer_checker (
   end
 
   // Marks only on accepted words, with lanes in range
-  a_marks_valid: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_marks_valid :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob || frm_eob) |-> frm_valid);
-  a_lane_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_lane_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob |-> frm_sob_lane < LANES) and (frm_eob |-> frm_eob_lane < LANES));
 
   // Blocks start and end in turn
-  a_eob_needs_sob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_eob_needs_sob :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_eob |-> open_q);
-  a_sob_after_eob: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_sob_after_eob :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_sob |-> (!open_q || (frm_eob && frm_eob_lane < frm_sob_lane)));
 
   // Exactly one block of positions from sob to eob
-  a_block_length: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_block_length :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_eob |-> lanes_q + frm_eob_lane + 1 == BLOCK_BITS);
 
   // Framed blocks at least 102 cycles apart
-  a_block_gap: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_block_gap :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (frm_sob && seen_sob_q) |-> since_sob_q >= MIN_GAP);
 
   // One delay-line stage takes a late block start
-  a_sob_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    $onehot0(mark_sob_sel) && (mark_sob_sel != 5'd0 || !mark_sob));
+  a_sob_select_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      mark_sob_sel
+  ) && (mark_sob_sel != 5'd0 || !mark_sob));
 
   // One source feeds the shadow record
-  a_record_select_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    $onehot0(record_sel) && (!record_en || record_sel != 4'd0));
+  a_record_select_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      record_sel
+  ) && (!record_en || record_sel != 4'd0));
 
   // A drop reaches the word pipeline only while locked
-  a_drop_locked: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_drop_locked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     qd_drop_s3 |-> frm_state_q == 2'd2);
 
   // Counts are never zero
-  a_counts_nonzero: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_counts_nonzero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cfg_lock_count != 4'd0 && cfg_unlock_count != 4'd0
     && frm_lock_cnt_s3 != 4'd0 && frm_unlock_cnt_s3 != 4'd0);
 
   // State encoding stays legal
-  a_state_legal: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_state_q != 2'd3);
 
-  c_block_framed: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_eob);
-  c_late_sob: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) mark_sob && mark_sob_sel[4]);
-  c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_sob && frm_eob);
-  c_lock: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $rose(rx_lock));
+  c_block_framed :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_eob);
+  c_late_sob :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) mark_sob && mark_sob_sel[4]);
+  c_end_and_start :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_sob && frm_eob);
+  c_lock :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) $rose(
+      rx_lock
+  ));
 
 endmodule
 
 bind imt_rx_framer imt_framer_checker u_framer_checker (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .frm_valid         (frm_valid),
-  .frm_sob           (frm_sob),
-  .frm_sob_lane      (frm_sob_lane),
-  .frm_eob           (frm_eob),
-  .frm_eob_lane      (frm_eob_lane),
-  .cfg_lock_count    (cfg_lock_count),
-  .cfg_unlock_count  (cfg_unlock_count),
-  .frm_lock_cnt_s3   (frm_lock_cnt_s3),
-  .frm_unlock_cnt_s3 (frm_unlock_cnt_s3),
-  .mark_sob          (mark_sob),
-  .mark_sob_sel      (mark_sob_sel),
-  .record_en         (record_en),
-  .record_sel        (record_sel),
-  .qd_drop_s3        (qd_drop_s3),
-  .frm_state_q       (frm_state_q),
-  .rx_lock           (rx_lock)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .frm_valid        (frm_valid),
+    .frm_sob          (frm_sob),
+    .frm_sob_lane     (frm_sob_lane),
+    .frm_eob          (frm_eob),
+    .frm_eob_lane     (frm_eob_lane),
+    .cfg_lock_count   (cfg_lock_count),
+    .cfg_unlock_count (cfg_unlock_count),
+    .frm_lock_cnt_s3  (frm_lock_cnt_s3),
+    .frm_unlock_cnt_s3(frm_unlock_cnt_s3),
+    .mark_sob         (mark_sob),
+    .mark_sob_sel     (mark_sob_sel),
+    .record_en        (record_en),
+    .record_sel       (record_sel),
+    .qd_drop_s3       (qd_drop_s3),
+    .frm_state_q      (frm_state_q),
+    .rx_lock          (rx_lock)
+);
+
+// Framer lock-state assertions
+
+module imt_framer_lock_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] frm_grid_off_q,
+    input logic [159:0] frm_grid_above_q,
+    input logic         frm_shadow_q,
+    input logic [  7:0] frm_shadow_off_q,
+    input logic [159:0] frm_shadow_above_q
+);
+
+  localparam int LANES = 160;
+
+  function automatic logic [LANES-1:0] thermometer(logic [7:0] offset);
+    for (int lane = 0; lane < LANES; lane++) thermometer[lane] = lane > offset;
+  endfunction
+
+  // Search bounds agree with the offsets they stand for. The shadow bound
+  // is checked only while a shadow candidate is held, because an empty record
+  // loads zeros into both.
+  a_grid_above :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+                   frm_grid_above_q == thermometer(
+      frm_grid_off_q
+  ));
+  a_shadow_above :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+                   frm_shadow_q |-> frm_shadow_above_q == thermometer(
+      frm_shadow_off_q
+  ));
+
+endmodule
+
+bind imt_rx_framer_lock imt_framer_lock_checker u_framer_lock_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .frm_grid_off_q    (frm_grid_off_q),
+    .frm_grid_above_q  (frm_grid_above_q),
+    .frm_shadow_q      (frm_shadow_q),
+    .frm_shadow_off_q  (frm_shadow_off_q),
+    .frm_shadow_above_q(frm_shadow_above_q)
 );

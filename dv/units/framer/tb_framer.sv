@@ -17,86 +17,86 @@ module tb_framer;
   logic         rst_n;
   logic         rx_in_valid;
   logic [799:0] rx_in_llr;
-  logic [7:0]   rx_in_erase;
-  logic [63:0]  cfg_align;
-  logic [5:0]   cfg_threshold;
-  logic [3:0]   cfg_lock_count;
-  logic [3:0]   cfg_unlock_count;
-  logic [3:0]   cfg_fail_limit;
+  logic [  7:0] rx_in_erase;
+  logic [ 63:0] cfg_align;
+  logic [  5:0] cfg_threshold;
+  logic [  3:0] cfg_lock_count;
+  logic [  3:0] cfg_unlock_count;
+  logic [  3:0] cfg_fail_limit;
   logic         cfg_framer_write;
   logic         fb_valid;
   logic         fb_fail;
-  logic [2:0]   fb_epoch;
+  logic [  2:0] fb_epoch;
   logic         frm_valid;
   logic [799:0] frm_llr;
-  logic [7:0]   frm_erase;
+  logic [  7:0] frm_erase;
   logic         frm_sob;
-  logic [7:0]   frm_sob_lane;
+  logic [  7:0] frm_sob_lane;
   logic         frm_eob;
-  logic [7:0]   frm_eob_lane;
+  logic [  7:0] frm_eob_lane;
   logic         frm_lock_lost;
   logic         frm_marker_miss;
-  logic [2:0]   frm_epoch;
+  logic [  2:0] frm_epoch;
   logic         rx_lock;
   logic         ev_lock_acq;
   logic         ev_lock_lost;
-  logic [3:0]   ev_erase_count;
+  logic [  3:0] ev_erase_count;
 
   imt_rx_framer dut (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .rx_in_valid      (rx_in_valid),
-    .rx_in_llr        (rx_in_llr),
-    .rx_in_erase      (rx_in_erase),
-    .cfg_align        (cfg_align),
-    .cfg_threshold    (cfg_threshold),
-    .cfg_lock_count   (cfg_lock_count),
-    .cfg_unlock_count (cfg_unlock_count),
-    .cfg_fail_limit   (cfg_fail_limit),
-    .cfg_framer_write (cfg_framer_write),
-    .fb_valid         (fb_valid),
-    .fb_fail          (fb_fail),
-    .fb_epoch         (fb_epoch),
-    .frm_valid        (frm_valid),
-    .frm_llr          (frm_llr),
-    .frm_erase        (frm_erase),
-    .frm_sob          (frm_sob),
-    .frm_sob_lane     (frm_sob_lane),
-    .frm_eob          (frm_eob),
-    .frm_eob_lane     (frm_eob_lane),
-    .frm_lock_lost    (frm_lock_lost),
-    .frm_marker_miss  (frm_marker_miss),
-    .frm_epoch        (frm_epoch),
-    .rx_lock          (rx_lock),
-    .ev_lock_acq      (ev_lock_acq),
-    .ev_lock_lost     (ev_lock_lost),
-    .ev_erase_count   (ev_erase_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rx_in_valid     (rx_in_valid),
+      .rx_in_llr       (rx_in_llr),
+      .rx_in_erase     (rx_in_erase),
+      .cfg_align       (cfg_align),
+      .cfg_threshold   (cfg_threshold),
+      .cfg_lock_count  (cfg_lock_count),
+      .cfg_unlock_count(cfg_unlock_count),
+      .cfg_fail_limit  (cfg_fail_limit),
+      .cfg_framer_write(cfg_framer_write),
+      .fb_valid        (fb_valid),
+      .fb_fail         (fb_fail),
+      .fb_epoch        (fb_epoch),
+      .frm_valid       (frm_valid),
+      .frm_llr         (frm_llr),
+      .frm_erase       (frm_erase),
+      .frm_sob         (frm_sob),
+      .frm_sob_lane    (frm_sob_lane),
+      .frm_eob         (frm_eob),
+      .frm_eob_lane    (frm_eob_lane),
+      .frm_lock_lost   (frm_lock_lost),
+      .frm_marker_miss (frm_marker_miss),
+      .frm_epoch       (frm_epoch),
+      .rx_lock         (rx_lock),
+      .ev_lock_acq     (ev_lock_acq),
+      .ev_lock_lost    (ev_lock_lost),
+      .ev_erase_count  (ev_erase_count)
   );
 
   always #1 clk = ~clk;
 
   // Checking state
-  longint cycle = 0;
-  int     errors = 0;
-  int     checked_words = 0;
-  int     checked_blocks = 0;
-  int     total_acq = 0;
-  int     total_lost = 0;
+  longint        cycle = 0;
+  int            errors = 0;
+  int            checked_words = 0;
+  int            checked_blocks = 0;
+  int            total_acq = 0;
+  int            total_lost = 0;
 
   // Register values as software wrote them
-  logic [63:0] reg_align;
-  logic [5:0]  reg_threshold;
-  logic [3:0]  reg_lock_count;
-  logic [3:0]  reg_unlock_count;
-  logic [3:0]  reg_fail_limit;
-  bit          reg_write_now;
+  logic   [63:0] reg_align;
+  logic   [ 5:0] reg_threshold;
+  logic   [ 3:0] reg_lock_count;
+  logic   [ 3:0] reg_unlock_count;
+  logic   [ 3:0] reg_fail_limit;
+  bit            reg_write_now;
 
   // Stimulus stream
-  bit     tx_bits[$];
-  int     gap_before[int];
-  int     gap_pct = 0;
-  int     fb_latency = 316;
-  int     stop_word = -1;
+  bit            tx_bits            [$];
+  int            gap_before         [int];
+  int            gap_pct = 0;
+  int            fb_latency = 316;
+  int            stop_word = -1;
 
   // Reference model state
   typedef struct {
@@ -108,41 +108,41 @@ module tb_framer;
     longint end_cycle;
   } block_t;
 
-  bit [159:0]  m_words[$];
-  longint      m_word_cycle[$];
-  logic [799:0] m_word_llr[$];
-  logic [7:0]  m_word_erase[$];
-  block_t      m_blocks[$];
-  int          m_state;
-  longint      m_expect;
-  int          m_match;
-  int          m_miss;
-  longint      m_hunt_after;
-  longint      m_grid;
-  bit          m_grid_decided;
-  int          m_grid_block;
-  longint      m_lock_pos;
-  longint      m_last_end;
-  int          m_epoch;
-  int          m_qd_count;
-  bit          m_write_pend;
-  longint      m_true_phase;
-  bit          m_fb_enable;
+  bit     [159:0] m_words               [$];
+  longint         m_word_cycle          [$];
+  logic   [799:0] m_word_llr            [$];
+  logic   [  7:0] m_word_erase          [$];
+  block_t         m_blocks              [$];
+  int             m_state;
+  longint         m_expect;
+  int             m_match;
+  int             m_miss;
+  longint         m_hunt_after;
+  longint         m_grid;
+  bit             m_grid_decided;
+  int             m_grid_block;
+  longint         m_lock_pos;
+  longint         m_last_end;
+  int             m_epoch;
+  int             m_qd_count;
+  bit             m_write_pend;
+  longint         m_true_phase;
+  bit             m_fb_enable;
 
   // Expected events by cycle
-  bit          exp_lock_at[longint];
-  int          exp_acq[longint];
-  int          exp_lost[longint];
-  bit          exp_lock;
-  int          exp_erase[longint];
-  int          sched_write_word = -1;
-  logic [63:0] sched_align;
+  bit             exp_lock_at           [longint];
+  int             exp_acq               [longint];
+  int             exp_lost              [longint];
+  bit             exp_lock;
+  int             exp_erase             [longint];
+  int             sched_write_word = -1;
+  logic   [ 63:0] sched_align;
 
   // Expected output per cycle, from the word accepted eight cycles earlier
-  longint      out_word_at[longint];
+  longint         out_word_at           [longint];
 
   function automatic bit sign_at(longint p);
-    return m_words[p / LANES][p % LANES];
+    return m_words[p/LANES][p%LANES];
   endfunction
 
   // Marker evaluation at position p, bit k of the word against position p+k
@@ -155,7 +155,7 @@ module tb_framer;
   endfunction
 
   function automatic void lock_event(longint t, bit value);
-    exp_lock_at[t + 4] = value;
+    exp_lock_at[t+4] = value;
   endfunction
 
   function automatic void model_lock(longint p, longint t);
@@ -167,7 +167,7 @@ module tb_framer;
     m_lock_pos = p;
     m_grid = p + BLOCK;
     m_grid_decided = 0;
-    exp_acq[t + 4]++;
+    exp_acq[t+4]++;
     lock_event(t, 1);
     if (p > m_last_end && t - m_word_cycle[first_word] <= SPLIT_MAX) begin
       block_t b;
@@ -225,9 +225,9 @@ module tb_framer;
             if (reg_lock_count <= 1) begin
               model_lock(p, t);
             end else begin
-              m_state = VERIFY;
+              m_state  = VERIFY;
               m_expect = p + BLOCK;
-              m_match = 1;
+              m_match  = 1;
             end
           end
         end
@@ -258,7 +258,7 @@ module tb_framer;
                 if (bi >= 0) m_blocks[bi].lost = 1;
                 m_state = HUNT;
                 m_hunt_after = p;
-                exp_lost[t + 4]++;
+                exp_lost[t+4]++;
                 lock_event(t, 0);
               end
             end
@@ -285,9 +285,9 @@ module tb_framer;
     m_qd_count++;
     if (reg_fail_limit == 0 || m_qd_count < reg_fail_limit) return;
     m_qd_count = 0;
-    last_pos = longint'(m_words.size()) * LANES - 1;
-    exp_lost[r + 2]++;
-    exp_lock_at[r + 2] = 0;
+    last_pos   = longint'(m_words.size()) * LANES - 1;
+    exp_lost[r+2]++;
+    exp_lock_at[r+2] = 0;
 
     // Flag the framed block still arriving
     foreach (m_blocks[i]) begin
@@ -312,9 +312,9 @@ module tb_framer;
         // The drop reaches the word pipeline with the word of R + 1
         model_lock(cand, r + 1);
       end else begin
-        m_state = VERIFY;
+        m_state  = VERIFY;
         m_expect = cand + BLOCK;
-        m_match = 1;
+        m_match  = 1;
       end
     end
   endfunction
@@ -418,7 +418,7 @@ module tb_framer;
       if (gap_pct > 0 && $urandom_range(0, 99) < gap_pct) idle += $urandom_range(1, 3);
       repeat (idle) begin
         rx_in_valid = 1'b0;
-        rx_in_llr = {25{$urandom}};
+        rx_in_llr   = {25{$urandom}};
         rx_in_erase = $urandom;
         step();
       end
@@ -435,9 +435,9 @@ module tb_framer;
     bit [159:0] signs;
     for (int i = 0; i < LANES; i++) begin
       logic [4:0] llr;
-      signs[i] = tx_bits[w * LANES + i];
+      signs[i] = tx_bits[w*LANES+i];
       llr = signs[i] ? 5'(-$urandom_range(1, 16)) : 5'($urandom_range(0, 15));
-      rx_in_llr[i*5 +: 5] = llr;
+      rx_in_llr[i*5+:5] = llr;
     end
     rx_in_erase = $urandom_range(0, 3) == 0 ? 8'($urandom) : 8'h00;
     rx_in_valid = 1'b1;
@@ -445,15 +445,15 @@ module tb_framer;
     m_word_cycle.push_back(cycle);
     m_word_llr.push_back(rx_in_llr);
     m_word_erase.push_back(rx_in_erase);
-    exp_erase[cycle + 1] = $countones(rx_in_erase);
-    out_word_at[cycle + DELAY] = m_words.size() - 1;
+    exp_erase[cycle+1] = $countones(rx_in_erase);
+    out_word_at[cycle+DELAY] = m_words.size() - 1;
     model_word(m_words.size() - 1, cycle);
   endtask
 
   // Feedback pulses for released blocks, failing away from the true phase
   task automatic drive_feedback();
     fb_valid = 1'b0;
-    fb_fail = 1'b0;
+    fb_fail  = 1'b0;
     fb_epoch = 3'd0;
     if (!m_fb_enable) return;
     foreach (m_blocks[i]) begin
@@ -512,7 +512,8 @@ module tb_framer;
     total_lost += ev_lock_lost;
 
     if (exp_erase.exists(cycle)) e_erase = exp_erase[cycle];
-    if (ev_erase_count !== 4'(e_erase)) fail($sformatf("ev_erase_count %0d, model %0d", ev_erase_count, e_erase));
+    if (ev_erase_count !== 4'(e_erase))
+      fail($sformatf("ev_erase_count %0d, model %0d", ev_erase_count, e_erase));
 
     if (!out_word_at.exists(cycle)) begin
       if (frm_valid !== 1'b0 || frm_sob !== 1'b0 || frm_eob !== 1'b0)
@@ -540,14 +541,37 @@ module tb_framer;
       end
       checked_words++;
       if (frm_valid !== 1'b1) fail("frm_valid low for an accepted word");
-      if (frm_llr !== m_word_llr[w] || frm_erase !== m_word_erase[w]) fail("frm data differs from the input word");
+      if (frm_llr !== m_word_llr[w] || frm_erase !== m_word_erase[w])
+        fail("frm data differs from the input word");
       if (frm_sob !== e_sob || (e_sob && frm_sob_lane !== 8'(e_sob_lane)))
-        fail($sformatf("word %0d sob %b lane %0d, model %b lane %0d", w, frm_sob, frm_sob_lane, e_sob, e_sob_lane));
+        fail($sformatf(
+             "word %0d sob %b lane %0d, model %b lane %0d",
+             w,
+             frm_sob,
+             frm_sob_lane,
+             e_sob,
+             e_sob_lane
+             ));
       if (frm_eob !== e_eob || (e_eob && frm_eob_lane !== 8'(e_eob_lane)))
-        fail($sformatf("word %0d eob %b lane %0d, model %b lane %0d", w, frm_eob, frm_eob_lane, e_eob, e_eob_lane));
+        fail($sformatf(
+             "word %0d eob %b lane %0d, model %b lane %0d",
+             w,
+             frm_eob,
+             frm_eob_lane,
+             e_eob,
+             e_eob_lane
+             ));
       if (e_eob && (frm_lock_lost !== e_lost || frm_marker_miss !== e_miss || frm_epoch !== 3'(e_epoch)))
-        fail($sformatf("word %0d flags lost %b miss %b epoch %0d, model %b %b %0d", w,
-                       frm_lock_lost, frm_marker_miss, frm_epoch, e_lost, e_miss, e_epoch));
+        fail($sformatf(
+             "word %0d flags lost %b miss %b epoch %0d, model %b %b %0d",
+             w,
+             frm_lock_lost,
+             frm_marker_miss,
+             frm_epoch,
+             e_lost,
+             e_miss,
+             e_epoch
+             ));
     end
   endfunction
 
@@ -558,7 +582,8 @@ module tb_framer;
 
   function automatic void expect_blocks(string what, int minimum);
     if (m_blocks.size() < minimum)
-      fail($sformatf("%s: model framed %0d blocks, scenario needs %0d", what, m_blocks.size(), minimum));
+      fail($sformatf(
+           "%s: model framed %0d blocks, scenario needs %0d", what, m_blocks.size(), minimum));
   endfunction
 
   // Scenarios
@@ -592,8 +617,8 @@ module tb_framer;
       start_run($sformatf("split marker, %0d idle cycles inside", gap));
       push_random(120);
       repeat (3) push_block(reg_align, 0, 0);
-      gap_before[1] = gap;
-      gap_before[50] = gap;
+      gap_before[1]   = gap;
+      gap_before[50]  = gap;
       gap_before[103] = gap;
       drive(40);
     end
@@ -605,7 +630,7 @@ module tb_framer;
     push_random(37);
     push_block(reg_align, 0, 0);
     // Place a copy of the marker 900 bits into the first block
-    for (int k = 0; k < 64; k++) tx_bits[37 + 900 + k] = reg_align[k];
+    for (int k = 0; k < 64; k++) tx_bits[37+900+k] = reg_align[k];
     repeat (5) push_block(reg_align, 0, 0);
     drive(40);
     expect_blocks("false copy", 3);
@@ -624,7 +649,9 @@ module tb_framer;
 
   task automatic test_slip(int lock_count, int unlock_count, int slip_bits, int gaps);
     write_framer(ALIGN_DEFAULT, 8, lock_count, unlock_count, 4);
-    start_run($sformatf("slip of %0d bits, lock count %0d, unlock count %0d", slip_bits, lock_count, unlock_count));
+    start_run(
+        $sformatf(
+        "slip of %0d bits, lock count %0d, unlock count %0d", slip_bits, lock_count, unlock_count));
     gap_pct = gaps;
     push_random(83);
     repeat (lock_count + 2) push_block(reg_align, 0, 0);
@@ -652,12 +679,16 @@ module tb_framer;
 
   task automatic test_quality(int start_row, int lock_count, int fail_limit);
     write_framer(ALIGN_DEFAULT, 8, lock_count, 5, fail_limit);
-    start_run($sformatf("all-zero payload from row %0d, lock count %0d, fail limit %0d",
-                        start_row, lock_count, fail_limit));
+    start_run($sformatf(
+              "all-zero payload from row %0d, lock count %0d, fail limit %0d",
+              start_row,
+              lock_count,
+              fail_limit
+              ));
     push_block(reg_align, 0, 1);
     repeat (start_row * 128) void'(tx_bits.pop_front());
     m_true_phase = (BLOCK - start_row * 128) % BLOCK;
-    m_fb_enable = 1;
+    m_fb_enable  = 1;
     repeat (4 * (lock_count + fail_limit + 3) + 4) push_block(reg_align, 0, 1);
     drive(fb_latency + 40);
     if (m_state != LOCKED || m_blocks.size() == 0 || (m_blocks[$].start % BLOCK) != m_true_phase)
@@ -671,13 +702,13 @@ module tb_framer;
     push_random(70);
     repeat (5) push_block(reg_align, 0, 0);
     stop_word = 380;
-    gap_pct = 10;
+    gap_pct   = 10;
     drive(0);
     stop_word = -1;
     rst_n = 1'b0;
     repeat (4) begin
       rx_in_valid = 1'b1;
-      rx_in_llr = {25{$urandom}};
+      rx_in_llr   = {25{$urandom}};
       idle_cycle();
     end
     start_run("new stream after the mid-block reset");
@@ -728,8 +759,8 @@ module tb_framer;
     end
     fb_latency = 316;
 
-    $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses",
-             checked_words, checked_blocks, total_acq, total_lost);
+    $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses", checked_words,
+             checked_blocks, total_acq, total_lost);
     if (errors == 0 && checked_blocks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
