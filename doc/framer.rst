@@ -115,6 +115,15 @@ candidate, or hunts above the block start when there is none.
 Quality feedback
 ----------------
 
+The output unit sends one ``fb_valid`` pulse for every released block, in
+cycle R of its word 0, with the block's epoch on ``fb_epoch``. ``fb_fail`` is
+high when the block had no marker miss and its decoded alignment field
+differs from the alignment word in more than FAIL_DIST bits, both taken from
+the settings that the block sampled. The framer counts the pulses with
+``fb_fail`` high in a row, and any other pulse of the current lock resets the
+count. A pulse whose epoch is not that of the current lock is ignored, since
+its block was framed before the lock.
+
 ``fb_valid`` in cycle R is registered and counted in cycle R + 1 against the
 lock and epoch of the state machine. The count reaching FAIL_LIMIT lowers
 ``rx_lock`` and pulses ``ev_lock_lost`` in cycle R + 2. The drop then travels

@@ -8,6 +8,8 @@ module tb_framer;
   localparam int SPLIT_MAX = 4;
   localparam longint WATCHDOG = 2_000_000;
   localparam logic [63:0] ALIGN_DEFAULT = 64'hB5D3_8A1E_6C47_F902;
+  localparam int FAIL_DIST = 16;
+  localparam int WRONG_PHASE_DIST = 28;
 
   localparam int HUNT = 0;
   localparam int VERIFY = 1;
@@ -450,7 +452,15 @@ module tb_framer;
     model_word(m_words.size() - 1, cycle);
   endtask
 
-  // Feedback pulses for released blocks, failing away from the true phase
+  // Distance of the decoded alignment field from the alignment word. A block
+  // at the true phase keeps its field, and an all-zero block framed at a
+  // wrong phase decodes to a field WRONG_PHASE_DIST bits off.
+  function automatic int decoded_distance(int i);
+    return (m_blocks[i].start % BLOCK) == m_true_phase ? 0 : WRONG_PHASE_DIST;
+  endfunction
+
+  // Feedback pulses for released blocks, failing when a block without a marker
+  // miss decodes its alignment field more than FAIL_DIST bits off
   task automatic drive_feedback();
     fb_valid = 1'b0;
     fb_fail  = 1'b0;
@@ -463,7 +473,7 @@ module tb_framer;
           && m_word_cycle[end_word] + fb_latency == cycle) begin
         m_blocks[i].fb_sent = 1;
         fb_valid = 1'b1;
-        fb_fail = (m_blocks[i].start % BLOCK) != m_true_phase && !m_blocks[i].miss;
+        fb_fail = !m_blocks[i].miss && decoded_distance(i) > FAIL_DIST;
         fb_epoch = 3'(m_blocks[i].epoch);
         model_feedback(cycle, fb_fail, m_blocks[i].epoch);
       end
