@@ -3,7 +3,7 @@ Framer and conditioner
 
 The framer (``imt_rx_framer``) finds the alignment word in the sign bits of
 the receive stream, tracks lock and marks the framed blocks on a copy of the
-stream that it delays by a fixed 8 cycles. The conditioner (``imt_llr_cond``)
+stream that it delays by a fixed 9 cycles (FRM_DELAY). The conditioner (``imt_llr_cond``)
 turns each LLR of that stream into a sign and a 4-bit magnitude, sums the
 magnitudes of each framed block and looks up the next block's clip bound and
 beta scale. The rules that you see at the ports are given in the chapter
@@ -15,14 +15,42 @@ Framer structure
 
 .. code-block:: text
 
-    rx_in --> input stage --> distance search (2 stages) --> decision stage
-                  |                                              | block marks
-                  +----------> delay line, stages 1 to 8 <--------+--> frm_*
+    rx_in --> input stage --> distance search (2 stages) --> candidate search
+                  |                                               |
+                  |                          lock state <---------+
+                  |                              | block marks, 1 stage
+                  +------> delay line, stages 1 to 9 <-----+--> frm_*
+                                                 ^
+    fb_* ---------------> quality drop ----------+ (drop, rx_lock, events)
 
-Every accepted word moves down a plain shift register of 8 stages, valid bit
-included, so the latency is 8 cycles whatever the valid gaps. The delay line
+The framer is built from one module per part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``imt_rx_framer_line``
+     - Input stage, search window, settings carried with each word, mark
+       register and the delay line
+   * - ``imt_rx_framer_search``
+     - Distance of the window to ALIGN at the 160 offsets, match bits
+   * - ``imt_rx_framer_cand``
+     - Four searches of the match bits, shadow candidate selection and the
+       shadow record
+   * - ``imt_rx_framer_pick``
+     - One search: first and second match above a bound
+   * - ``imt_rx_framer_lock``
+     - Hunt, verify and lock states, the tracker of the arriving block and
+       the block marks
+   * - ``imt_rx_framer_quality``
+     - Feedback count, quality drop, ``rx_lock`` and the lock events
+
+Every accepted word moves down a plain shift register of 9 stages, valid bit
+included, so the latency is 9 cycles whatever the valid gaps. The delay line
 carries no decision. Block marks (``sob``, ``eob``, lanes, flags and epoch)
-are written into it from stage 4 on, at the word that holds the marked bit.
+are registered once after the decision and written into it from stage 5 on,
+at the word that holds the marked bit.
 
 The search looks at a window of 223 sign bits: the last 63 lanes of the
 previous accepted word and the 160 lanes of the current one. Window offset j
@@ -47,12 +75,14 @@ the receive reset has no previous word, and its offsets below 63 are masked.
      - Sum of the two counts against THRESHOLD, 160 match bits
    * - t + 3
      - 3
-     - State update, block marks into the delay line
+     - Searches, state update, block marks decided
    * - t + 4
      - 4
-     - ``rx_lock``, ``ev_lock_acq`` and ``ev_lock_lost`` for the word of cycle t
-   * - t + 8
-     - 8
+     - Block-start lane formed from the marked offset, marks into the delay
+       line. ``rx_lock``, ``ev_lock_acq`` and ``ev_lock_lost`` for the word of
+       cycle t
+   * - t + 9
+     - 9
      - The word on ``frm_*``
 
 Register values are read in cycle t + 1, which is the first cycle in which a
@@ -88,12 +118,22 @@ Search trees run beside the state machine on the match bits of the word.
 One covers the whole word, and three search above a bound: the tracked
 offset, the held shadow candidate and the shadow candidate recorded in the
 previous cycle. Each gives the first and the second match, with the marker
-position one block on and the first match as a one-hot word. The state
-machine only selects among them, so the hunt that follows a miss in the same
-word costs no extra stage. A quality drop and the shadow flag select among
-finished results and never reach the bound of a search, because they arrive
-late in the cycle. The lock rules that compare the first match with the end
-of the previous block are tested on the one-hot word for the same reason.
+position one block on. The state machine only selects among them, so the hunt
+that follows a miss in the same word costs no extra stage. A quality drop and
+the shadow flag select among finished results and never reach the bound of a
+search, because they arrive late in the cycle.
+
+Each bound is held twice, as an offset and as a 160-bit thermometer with
+bit i set for every offset above it, and a search masks the match bits with
+the thermometer. The thermometer of the position one block on is taken from
+the prefix OR of the search by a fixed shift, so no comparator or encoder
+lies between a bound register and the next one. The first and second matches
+come from two prefix chains that run side by side. The lock rules that
+compare the first match with the end of the previous block are masks from
+offset 0, so they are tested on the masked match bits directly. The marks
+carry the offset of a block start, and the lane is formed from it in the
+stage after the decision. The checker asserts that every held thermometer
+matches its offset.
 
 A block start lies in the marker's word or, for offsets below 63, in the
 previous accepted word. In the locked state the start is marked when that
@@ -147,8 +187,22 @@ does not decide.
   exactly, no block is flagged and the hunt starts above that block's start.
 * A quality drop with LOCK_COUNT at 1 and a shadow candidate locks again at
   once. ``rx_lock`` then falls in cycle R + 2 and rises in cycle R + 5, with
-  ``ev_lock_acq`` in cycle R + 5. The candidate lies inside the arriving
-  block, so its own block is never framed.
+  ``ev_lock_acq`` in cycle R + 5. The first framed block of the new lock is
+  the one 16,384 positions after the candidate. The candidate's own block is
+  never framed, even when it starts in the last word accepted before the
+  drop and that word is still in the delay line. The candidate is the first
+  match after the start of the block that the drop flags, and its marker has
+  already been evaluated, so it lies inside that block (or inside the block
+  that ended exactly with the last accepted word). Framing it would make two
+  framed blocks overlap, which the interface forbids, and cutting the
+  flagged block short would break the rule that every framed block yields
+  one output block. The flagged block completes with ``lock_lost`` set, and
+  the positions from its end up to the next framed block are not output.
+* A settings write that applies to the first word after a quality drop does
+  not stop the drop from taking the shadow candidate. With LOCK_COUNT above 1
+  the write then clears the candidate, because the framer verifies and is not
+  locked, and the hunt starts from that word. With LOCK_COUNT at 1 the framer
+  is locked again before the word, so the write leaves the new lock in place.
 * The quality count uses the lock state of the words accepted up to cycle
   R - 3. A lock change in the words of cycles R - 2 to R can therefore move
   the fall of ``rx_lock`` by up to two cycles.
@@ -211,8 +265,15 @@ output cycle by cycle. Bound checkers carry the assertions.
        at every seventh phase with valid gaps, split markers with 0 to 6
        idle cycles, a marker copy in the payload, markers at distance 7 to
        10, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
-       ALIGN written while hunting, reset in mid-block, and all-zero blocks
-       started at each of the 128 rows with feedback at 120 release delays
+       ALIGN written while hunting, reset in mid-block, all-zero blocks
+       started at each of the 128 rows with feedback at 120 release delays,
+       a FRAMER write in the first word after each of those drops with
+       LOCK_COUNT 1 and 2, and failing feedback of the seven other epochs
+       before that of the current one. The test fails unless a drop has
+       relocked on a candidate that starts in the last accepted word. The
+       feedback model sets ``fb_fail`` from the decoded alignment distance
+       (0 at the true phase, 28 at a wrong phase of an all-zero block)
+       against a FAIL_DIST of 16
    * - cond
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts
@@ -221,7 +282,8 @@ output cycle by cycle. Bound checkers carry the assertions.
    * - framer checker
      - Marks on valid words, starts and ends in turn, 16,384 positions per
        block, starts at least 102 cycles apart, one-hot late-start and record
-       selects, nonzero counts, drops only while locked
+       selects, nonzero counts, drops only while locked, thermometer bounds
+       equal to their offsets
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
        masks equal to the block marks of their word, block sums in range

@@ -150,9 +150,7 @@ module imt_rx_framer (
   imt_rx_framer_cand u_cand (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .srch_valid_s3         (srch_valid_s3),
       .srch_match_s3         (srch_match_s3),
-      .frm_write_s3          (frm_write_s3),
       .qd_drop_s3            (qd_drop_s3),
       .frm_grid_above_q      (frm_grid_above_q),
       .frm_shadow_q          (frm_shadow_q),

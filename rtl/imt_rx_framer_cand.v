@@ -3,9 +3,7 @@
 module imt_rx_framer_cand (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         srch_valid_s3,
     input  wire [159:0] srch_match_s3,
-    input  wire         frm_write_s3,
     input  wire         qd_drop_s3,
     input  wire [159:0] frm_grid_above_q,
     input  wire         frm_shadow_q,
@@ -85,7 +83,10 @@ module imt_rx_framer_cand (
   assign shadow_cnt_in     = frm_shadow_q ? frm_shadow_cnt_q : frm_rec_next_q[LANE_W+:GRID_W];
   assign shadow_off_in     = frm_shadow_q ? frm_shadow_off_q : frm_rec_next_q[LANE_W-1:0];
   assign shadow_above_in   = frm_shadow_q ? frm_shadow_above_q : frm_rec_above_q;
-  assign take_shadow_early = qd_drop_s3 && shadow_in && !(srch_valid_s3 && frm_write_s3);
+  // A settings write in the same word does not stop the shadow from being
+  // taken. The lock count then decides: a verify is cleared by the write, and a
+  // lock at once stands because the write arrives while locked.
+  assign take_shadow_early = qd_drop_s3 && shadow_in;
 
   // Candidate offsets, above the tracked position and anywhere in the word
   wire              grid_first;

@@ -131,6 +131,15 @@ module tb_framer;
   longint         m_true_phase;
   bit             m_fb_enable;
 
+  // Directed quality-drop cases
+  bit             m_write_on_drop;
+  bit             m_drop_write_due;
+  longint         m_lock_cycle;
+  bit             m_stale_enable;
+  int             m_stale_sent;
+  int             m_stale_at;
+  int             relock_last_word = 0;
+
   // Expected events by cycle
   bit             exp_lock_at           [longint];
   int             exp_acq               [longint];
@@ -167,6 +176,7 @@ module tb_framer;
     m_miss = 0;
     m_qd_count = 0;
     m_lock_pos = p;
+    m_lock_cycle = t;
     m_grid = p + BLOCK;
     m_grid_decided = 0;
     exp_acq[t+4]++;
@@ -288,6 +298,7 @@ module tb_framer;
     if (reg_fail_limit == 0 || m_qd_count < reg_fail_limit) return;
     m_qd_count = 0;
     last_pos   = longint'(m_words.size()) * LANES - 1;
+    if (m_write_on_drop) m_drop_write_due = 1;
     exp_lost[r+2]++;
     exp_lock_at[r+2] = 0;
 
@@ -311,6 +322,7 @@ module tb_framer;
     end
     if (cand >= 0) begin
       if (reg_lock_count <= 1) begin
+        if (cand / LANES == last_pos / LANES) relock_last_word++;
         // The drop reaches the word pipeline with the word of R + 1
         model_lock(cand, r + 1);
       end else begin
@@ -351,6 +363,12 @@ module tb_framer;
     m_grid_decided = 1;
     m_lock_pos = 0;
     m_fb_enable = 0;
+    m_write_on_drop = 0;
+    m_drop_write_due = 0;
+    m_stale_enable = 0;
+    m_stale_sent = 0;
+    m_stale_at = 0;
+    m_lock_cycle = 0;
     exp_lock_at.delete();
     exp_acq.delete();
     exp_lost.delete();
@@ -425,6 +443,11 @@ module tb_framer;
         step();
       end
       if (w == sched_write_word) write_framer(sched_align, 8, 3, 5, 4);
+      // Write the framer settings unchanged in the word after a drop
+      if (m_drop_write_due) begin
+        write_framer(reg_align, reg_threshold, reg_lock_count, reg_unlock_count, reg_fail_limit);
+        m_drop_write_due = 0;
+      end
       drive_word(w);
       step();
       w++;
@@ -477,6 +500,18 @@ module tb_framer;
         fb_epoch = 3'(m_blocks[i].epoch);
         model_feedback(cycle, fb_fail, m_blocks[i].epoch);
       end
+    end
+
+    // Send failing feedback of other epochs, then of the current one last
+    if (m_stale_enable && !fb_valid && m_state == LOCKED && cycle > m_lock_cycle + 16
+        && cycle >= m_stale_at && m_stale_sent < 8) begin
+      int epoch = (m_epoch + (m_stale_sent + 1) % 8) % 8;
+      fb_valid = 1'b1;
+      fb_fail  = 1'b1;
+      fb_epoch = 3'(epoch);
+      model_feedback(cycle, 1'b1, epoch);
+      m_stale_sent++;
+      m_stale_at = cycle + 37;
     end
   endtask
 
@@ -706,6 +741,42 @@ module tb_framer;
     write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
   endtask
 
+  // A settings write in the word that a quality drop lands on
+  task automatic test_drop_write(int start_row, int lock_count);
+    write_framer(ALIGN_DEFAULT, 8, lock_count, 5, 1);
+    start_run($sformatf(
+              "settings write with a quality drop, row %0d, lock count %0d, latency %0d",
+              start_row,
+              lock_count,
+              fb_latency
+              ));
+    push_block(reg_align, 0, 1);
+    repeat (start_row * 128) void'(tx_bits.pop_front());
+    m_true_phase = (BLOCK - start_row * 128) % BLOCK;
+    m_fb_enable = 1;
+    m_write_on_drop = 1;
+    repeat (4 * (lock_count + 4) + 4) push_block(reg_align, 0, 1);
+    drive(fb_latency + 40);
+    write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
+  endtask
+
+  // Failing feedback of blocks framed before the current lock
+  task automatic test_stale_feedback();
+    int lost_before;
+    write_framer(ALIGN_DEFAULT, 8, 3, 5, 1);
+    start_run("failing feedback of every other epoch, then of the current one");
+    push_random(29);
+    m_true_phase = 29;
+    m_fb_enable = 1;
+    m_stale_enable = 1;
+    repeat (12) push_block(reg_align, 0, 0);
+    lost_before = total_lost;
+    drive(40);
+    if (m_stale_sent != 8) fail($sformatf("stale feedback: %0d of 8 pulses sent", m_stale_sent));
+    if (total_lost == lost_before) fail("stale feedback: the current epoch dropped no lock");
+    write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
+  endtask
+
   // Reset in mid-block with words still arriving, then a new stream
   task automatic test_reset_mid();
     start_run("receive reset in mid-block");
@@ -768,6 +839,19 @@ module tb_framer;
       test_quality(3, 1, 1);
     end
     fb_latency = 316;
+
+    // Quality drops with a settings write in the same word, and stale feedback
+    for (int latency = 300; latency < 420; latency += 7) begin
+      fb_latency = latency;
+      test_drop_write(40, 2);
+      test_drop_write(3, 1);
+    end
+    fb_latency = 316;
+    test_stale_feedback();
+
+    // A drop that relocks on a candidate in the last accepted word frames nothing new
+    if (relock_last_word == 0) fail("no drop relocked on a candidate in the last accepted word");
+    $display("drops relocking on a candidate in the last accepted word: %0d", relock_last_word);
 
     $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses", checked_words,
              checked_blocks, total_acq, total_lost);
