@@ -48,7 +48,7 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --runner $(MUTANT_RUN) --ci
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --bugs dv/mutants/framer_bugs.tsv --runner $(MUTANT_RUN) --ci
 
 synth:
 	$(SYNTH_TOP)

@@ -196,6 +196,12 @@ def run(args):
     rows = [r for r in rows if r["unit"] in enabled]
     build = os.environ.get("BUILD_DIR", os.path.join(ROOT, "build"))
     print(f"mutants: {len(rows)} rows of units {', '.join(sorted(enabled))}")
+    # Deliberate test bugs run beside the table, each on its own copy
+    bugs = []
+    for table in args.bugs or []:
+        bugs += read_rows(table)
+    if bugs:
+        print(f"mutants: {len(bugs)} deliberate test bugs from {', '.join(args.bugs)}")
     counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "undecided", "other"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), rows):
@@ -220,7 +226,18 @@ def run(args):
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['undecided']} undecided, {counts['other']} gone or not built")
-    if args.ci and (counts["survived"] or counts["undecided"]):
+
+    # A test bug must be caught by its test: no proof or waiver stands in for that
+    missed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), bugs):
+            caught = verdict == "KILLED"
+            missed += not caught
+            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{'CAUGHT' if caught else 'MISSED ' + verdict}", flush=True)
+    if bugs:
+        print(f"mutants: {len(bugs) - missed} of {len(bugs)} deliberate test bugs caught")
+    if args.ci and (counts["survived"] or counts["undecided"] or missed):
         return 1
     return 0
 
@@ -294,6 +311,8 @@ def main():
     r.add_argument("--equivalent", default=EQUIVALENT)
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     r.add_argument("--ci", action="store_true")
+    r.add_argument("--bugs", action="append",
+                   help="table of deliberate test bugs, each run against its test; may repeat")
     e = sub.add_parser("equiv")
     e.add_argument("--table", required=True)
     e.add_argument("--equivalent", default=EQUIVALENT)
