@@ -33,12 +33,13 @@ test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
 
 pycheck:
-	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder"
+	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, and the quality-drop margin"
 	@mkdir -p $(BUILD_DIR)/pycheck
 	$(SIM_RUN) siso 5 +dump_single=$(BUILD_DIR)/pycheck/single.txt
 	$(PYTHON) dv/py/check_code_tables.py --single-dump $(BUILD_DIR)/pycheck/single.txt
 	$(SIM_RUN) tx 5 +tx_dump=$(BUILD_DIR)/pycheck/tx.txt
 	$(PYTHON) dv/py/check_encoder.py --tx-dump $(BUILD_DIR)/pycheck/tx.txt
+	$(PYTHON) dv/py/drop_margin.py
 
 elab:
 	@echo "elab: synthesis reads the whole design"

@@ -226,6 +226,15 @@ in cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
   order after the start of that block, among the markers already evaluated
   at that point, or failing that the first match found afterwards.
 
+The default FAIL_DIST of 16 leaves a margin on both sides. At the true
+phase the decoded field was at most 10 bits off in 200 blocks at an Eb/N0 of
+3.0 dB (payload BER 4.7e-2), far below the decoder's threshold. At a wrong
+phase of an all-zero payload it was at least 22 bits off for the default word
+and 16 random words of 26 to 36 ones. The decoder mostly clears the ones of
+the field, so an alignment word must hold clearly more ones than FAIL_DIST
+(at least 24 with the default). ``make pycheck`` repeats this measurement and
+fails when FAIL_DIST no longer separates the two.
+
 So a wrong phase is left for the next phase in stream order, and an all-zero
 payload reaches the true phase after at most three drops. The chapter "Framer
 and conditioner", section "Cases the interface leaves open", settles which
