@@ -3,11 +3,13 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SUMMARY = re.compile(r"^summary: (\d+) cycles simulated", re.M)
 
 
 def read_list(path):
@@ -43,6 +45,20 @@ def read_known(path):
             name, _, reason = line.partition(" ")
             known[name] = reason.strip()
     return known
+
+
+def speed(name, seed, seconds):
+    """Cycles and cycles per second of a top-level run, from its log."""
+    build = os.environ.get("BUILD_DIR", os.path.join(ROOT, "build"))
+    log = os.path.join(build, "sim", f"{name}.{seed}", "sim.log")
+    if not os.path.exists(log):
+        return ""
+    with open(log, errors="replace") as handle:
+        match = SUMMARY.search(handle.read())
+    if not match:
+        return ""
+    cycles = int(match.group(1))
+    return f", {cycles} cycles, {cycles / max(seconds, 1e-3):.0f} cycles/s with compile"
 
 
 def run_one(entry, runner):
@@ -82,7 +98,7 @@ def main():
             name, seed, code, output, seconds = future.result()
             if code == 0:
                 passed += 1
-                print(f"PASS {name} seed {seed} ({seconds:.0f} s)", flush=True)
+                print(f"PASS {name} seed {seed} ({seconds:.0f} s{speed(name, seed, seconds)})", flush=True)
             elif name in known:
                 expected += 1
                 print(f"KNOWN {name} seed {seed} ({seconds:.0f} s): {known[name]}", flush=True)
