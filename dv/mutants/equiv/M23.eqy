@@ -1,16 +1,17 @@
 # Reset value of the decoder fail flag in the framer
 
-# The static function variables of this unit read cleanly only through
-# read_verilog, which inlines each call.
+# The fault lies in the quality-drop module, which the rest of the framer
+# reaches only through its ports, so the proof covers that module alone. The
+# whole framer splits into too many partitions to prove in CI time.
 
 [gold]
-read_verilog -sv -I gold/rtl/include gold/rtl/imt_rx_framer_line.v gold/rtl/imt_rx_framer_search.v gold/rtl/imt_rx_framer_pick.v gold/rtl/imt_rx_framer_cand.v gold/rtl/imt_rx_framer_lock.v gold/rtl/imt_rx_framer_quality.v gold/rtl/imt_rx_framer.v
-prep -top imt_rx_framer
+read_verilog -sv -I gold/rtl/include gold/rtl/imt_rx_framer_quality.v
+prep -top imt_rx_framer_quality
 setattr -set init 1'b0 imt_rx_framer_quality/w:fb_valid_q imt_rx_framer_quality/w:fb_fail_q
 
 [gate]
-read_verilog -sv -I gate/rtl/include gate/rtl/imt_rx_framer_line.v gate/rtl/imt_rx_framer_search.v gate/rtl/imt_rx_framer_pick.v gate/rtl/imt_rx_framer_cand.v gate/rtl/imt_rx_framer_lock.v gate/rtl/imt_rx_framer_quality.v gate/rtl/imt_rx_framer.v
-prep -top imt_rx_framer
+read_verilog -sv -I gate/rtl/include gate/rtl/imt_rx_framer_quality.v
+prep -top imt_rx_framer_quality
 setattr -set init 1'b0 imt_rx_framer_quality/w:fb_valid_q
 setattr -set init 1'b1 imt_rx_framer_quality/w:fb_fail_q
 
