@@ -138,9 +138,10 @@ matches its offset.
 A block start lies in the marker's word or, for offsets below 63, in the
 previous accepted word. In the locked state the start is marked when that
 word passes stage 3. The first block of a lock is only known at its marker
-word, so its start is written back into the delay line at stage 4 + a, where
+word, so its start is written back into the delay line at stage 5 + a, where
 a is the number of cycles between the two words. With a at most
-FRM_SPLIT_MAX (4) the word is still inside the framer.
+FRM_SPLIT_MAX (4) the word is still inside the framer, because the marks
+enter the delay line at stage FRM_DELAY - FRM_SPLIT_MAX.
 
 A second tracker follows the end of the framed block that is arriving. It
 marks ``eob`` with the block's flags and keeps the lane of the last end for
