@@ -3,10 +3,10 @@ Framer and conditioner
 
 The framer (``imt_rx_framer``) finds the alignment word in the sign bits of
 the receive stream, tracks lock and marks the framed blocks on a copy of the
-stream that it delays by a fixed 9 cycles (FRM_DELAY). The conditioner (``imt_llr_cond``)
-turns each LLR of that stream into a sign and a 4-bit magnitude, sums the
-magnitudes of each framed block and looks up the next block's clip bound and
-beta scale. The rules that you see at the ports are given in the chapter
+stream that it delays by a fixed 9 cycles (FRM_DELAY). The conditioner
+(``imt_llr_cond``) turns each LLR of that stream into a sign and a 4-bit
+magnitude, sums the magnitudes of each framed block and looks up the next
+block's clip bound and beta scale. The rules that you see at the ports are given in the chapter
 "Interface specification", section "Receive path". This chapter describes how
 the two units meet them.
 
