@@ -205,11 +205,10 @@ Frame quality drop
 A block that was framed at a wrong phase matches its marker every time and
 still fails its checks. This happens with an all-zero payload, whose column
 parity rows 120, 124 and 127 repeat row 0, alignment word included. Such a
-block can even decode to a codeword, but the decoder rewrites its alignment
-field. With the default alignment word the decoded field of such a block
-differs from the alignment word in 28 bits. A block at the true phase keeps
-its alignment field through the decoder, even when the channel is so noisy
-that the block is uncorrectable, because its marker matched before decoding.
+block can even decode to a codeword, but the decoder moves its alignment
+field away from the alignment word. A block at the true phase keeps its
+alignment field through the decoder, even when the channel is so noisy that
+the block is uncorrectable, because its marker matched before decoding.
 
 The framer therefore counts, in release order, the released blocks of its
 current lock that had no marker miss and whose decoded alignment field differs
@@ -226,17 +225,24 @@ in cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
   order after the start of that block, among the markers already evaluated
   at that point, or failing that the first match found afterwards.
 
-The default FAIL_DIST of 16 leaves a margin on both sides. At the true
-phase the decoded field was at most 10 bits off in 200 blocks at an Eb/N0 of
-3.0 dB (payload BER 4.7e-2), far below the decoder's threshold. At a wrong
-phase of an all-zero payload it was at least 22 bits off for the default word
-and 16 random words of 26 to 36 ones. The decoder mostly clears the ones of
-the field, so an alignment word must hold clearly more ones than FAIL_DIST
-(at least 24 with the default). ``make pycheck`` repeats this measurement and
-fails when FAIL_DIST no longer separates the two.
+The default FAIL_DIST of 4 leaves a margin on both sides. At the true phase,
+with the default tables and channel LLRs of one LSB per LLR unit, 0.5% of the
+blocks at an Eb/N0 of 3.8 dB (payload BER 1.0e-2) and 8% at 3.4 dB had a
+decoded field more than 4 bits off, so four such blocks in a row are not
+expected in the accuracy range. At a wrong phase of a clean all-zero payload
+with the default word, the decoded field was 6 to 32 bits off for every LLR
+magnitude from 2 to 15. The distance at a wrong phase depends on the
+alignment word and the LLR magnitude, and some other words came within 3 bits,
+so you should check a new word with ``dv/py/drop_margin.py --align WORD``, or
+set FAIL_LIMIT to 0. In noise, a wrong
+phase of an all-zero payload often decodes to the all-zero payload block
+itself, whose payload is right. The rule may then keep that phase until the
+payload changes and the markers miss. ``make pycheck`` repeats this
+measurement and fails when the default settings no longer separate the two
+phases.
 
 So a wrong phase is left for the next phase in stream order, and an all-zero
-payload reaches the true phase after at most three drops. The chapter "Framer
+payload on a clean channel reaches the true phase after at most three drops. The chapter "Framer
 and conditioner", section "Cases the interface leaves open", settles which
 block a drop flags, a drop that relocks at once, and lock changes in the
 three words before a drop.
@@ -419,7 +425,7 @@ gets pslverr and has no effect.
      - FRAMER
      - RW
      - 5..0 THRESHOLD (8), 11..8 LOCK_COUNT (3), 15..12 UNLOCK_COUNT (5),
-       19..16 FAIL_LIMIT (4), 26..20 FAIL_DIST (16). A LOCK_COUNT or
+       19..16 FAIL_LIMIT (4), 26..20 FAIL_DIST (4). A LOCK_COUNT or
        UNLOCK_COUNT written as 0 is stored as 1. A FAIL_LIMIT of 0 is
        stored as 0 and disables the quality drop. A FAIL_DIST of 64 or more
        counts no block.

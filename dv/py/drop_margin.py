@@ -9,9 +9,12 @@ import numpy as np
 import imt_float_model as fm
 import imt_fixed_model as fx
 
-FAIL_DIST_DEFAULT = 16
+FAIL_DIST_DEFAULT = 4
+FAIL_LIMIT_DEFAULT = 4
 THRESHOLD_DEFAULT = 8
-CLEAN_CODE = 15
+CLEAN_CODES = range(2, 16)
+ACCURACY_LOW_DB = 3.8
+DROPS_ALLOWED = 0.01
 
 
 def field_distance(decisions, align):
@@ -25,79 +28,86 @@ def decode(code_llr, clip, scale):
 
 
 def wrong_phases(align_word, threshold):
-    """Clean all-zero-payload blocks framed at every false marker of one block."""
+    """Smallest decoded distance at every false marker of a clean all-zero payload, per LLR magnitude."""
     align = fm.align_bits(align_word)
     payload = np.zeros((3, fm.PAYLOAD_BITS), np.uint8)
     info = np.concatenate([np.broadcast_to(align, (3, fm.ALIGN_BITS)), payload], axis=1)
     stream = fm.encode_blocks(info.reshape(3, fm.K, fm.K)).reshape(-1)
     block = fm.N * fm.N
-    found = []
-    for start in range(block + 1, 2 * block):
-        if np.count_nonzero(stream[start:start + fm.ALIGN_BITS] != align) > threshold:
-            continue
-        bits = stream[start:start + block].reshape(1, fm.ROWS, fm.N)
-        llr = np.where(bits == 1, -CLEAN_CODE, CLEAN_CODE)
-        dec = decode(llr, np.array([fx.RMAG_MAX]), np.array([fm.SCALE_DEFAULT]))
-        found.append((start - block, int(field_distance(dec, align)[0])))
-    return found
+    starts = [start for start in range(block + 1, 2 * block)
+              if np.count_nonzero(stream[start:start + fm.ALIGN_BITS] != align) <= threshold]
+    if not starts:
+        return [], []
+    bits = np.stack([stream[start:start + block].reshape(fm.ROWS, fm.N) for start in starts])
+    clip_table, _ = fx.mean_table(fx.CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
+    smallest = []
+    for code in CLEAN_CODES:
+        llr = np.where(bits == 1, -code, code)
+        _, _, mean = fx.condition(llr, fx.GAIN_DEFAULT)
+        clip = clip_table[np.minimum(fx.MEAN_ENTRIES - 1, mean)]
+        dec = decode(llr, clip, np.full(len(starts), fm.SCALE_DEFAULT))
+        smallest.append(int(field_distance(dec, align).min()))
+    return [start - block for start in starts], smallest
 
 
-def true_phase(ebn0, blocks, seed):
+def true_phase(ebn0, blocks, seed, align_word):
     """Decoded alignment-field distances of noisy blocks at the true phase."""
     rng = fm.point_rng(seed, ebn0)
-    payload, code = fm.make_blocks(rng, blocks, fm.ALIGN_DEFAULT)
+    payload, code = fm.make_blocks(rng, blocks, align_word)
     llr = fx.quantize(fm.channel_llr(rng, code, ebn0), fm.LLR_SCALE_DEFAULT)
     _, _, mean = fx.condition(llr, fx.GAIN_DEFAULT)
     clip_table, scale_table = fx.mean_table(fx.CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
     clip, scale, _ = fx.block_parameters(mean, fx.MEAN_ENTRIES - 1, clip_table, scale_table)
     dec = decode(llr, clip, scale)
     ber = np.count_nonzero(fm.payload_of(dec) != payload) / payload.size
-    return field_distance(dec, fm.align_bits(fm.ALIGN_DEFAULT)), ber
+    return field_distance(dec, fm.align_bits(align_word)), ber
 
 
 def main():
     parser = argparse.ArgumentParser(description="Decoded alignment-field distance at wrong and true phases")
-    parser.add_argument("--words", type=int, default=16, help="random alignment words besides the default")
-    parser.add_argument("--ebn0", default="3.0,3.4,3.8,4.2", help="true-phase points, dB")
+    parser.add_argument("--align", type=lambda text: int(text, 16), default=fm.ALIGN_DEFAULT,
+                        help="alignment word in hex")
+    parser.add_argument("--words", type=int, default=4, help="random alignment words besides the default")
+    parser.add_argument("--ebn0", default="3.4,3.8,4.2", help="true-phase points, dB")
     parser.add_argument("--blocks", type=int, default=200)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--fail-dist", type=int, default=FAIL_DIST_DEFAULT)
+    parser.add_argument("--fail-limit", type=int, default=FAIL_LIMIT_DEFAULT)
     args = parser.parse_args()
+    ok = True
 
-    # Draw alignment words of usual weight
+    # Decode the false markers of the word at every clean LLR magnitude
+    starts, smallest = wrong_phases(args.align, THRESHOLD_DEFAULT)
+    print(f"wrong phase: word {args.align:016x}, markers at {starts}, smallest decoded distance "
+          f"for LLR magnitudes {CLEAN_CODES.start}..{CLEAN_CODES.stop - 1}: {smallest}", flush=True)
+    if not smallest or min(smallest) <= args.fail_dist:
+        print(f"FAIL a wrong phase of the word decodes within FAIL_DIST {args.fail_dist}", flush=True)
+        ok = False
+
+    # Show other words, which the default FAIL_DIST does not promise to separate
     rng = np.random.default_rng(args.seed)
-    words = [fm.ALIGN_DEFAULT]
-    while len(words) < args.words + 1:
+    drawn = 0
+    while drawn < args.words:
         word = int(rng.integers(0, 1 << 62)) << 2 | int(rng.integers(0, 4))
-        if 24 <= bin(word).count("1") <= 40:
-            words.append(word)
+        if not 24 <= bin(word).count("1") <= 40:
+            continue
+        drawn += 1
+        _, other = wrong_phases(word, THRESHOLD_DEFAULT)
+        print(f"wrong phase: word {word:016x}, smallest decoded distance per magnitude {other}", flush=True)
 
-    # Decode every false marker of an all-zero payload
-    worst_wrong = fm.ALIGN_BITS
-    for word in words:
-        found = wrong_phases(word, THRESHOLD_DEFAULT)
-        distances = sorted({distance for _, distance in found})
-        print(f"wrong phase: align {word:016x} weight {bin(word).count('1')} "
-              f"markers {len(found)} decoded distance {distances}", flush=True)
-        if found:
-            worst_wrong = min(worst_wrong, min(distance for _, distance in found))
-
-    # Decode noisy blocks at the true phase
-    worst_true = 0
+    # Estimate drops at the true phase from the share of counted blocks
     for ebn0 in fm.parse_grid(args.ebn0):
-        distances, ber = true_phase(ebn0, args.blocks, args.seed)
-        worst_true = max(worst_true, int(distances.max()))
-        histogram = np.bincount(distances, minlength=12)[:12].tolist()
-        print(f"true phase: ebn0 {ebn0} dB payload BER {ber:.2e} decoded distance max {distances.max()} "
-              f"histogram 0..11 {histogram}", flush=True)
+        distances, ber = true_phase(ebn0, args.blocks, args.seed, args.align)
+        share = float(np.mean(distances > args.fail_dist))
+        drops = args.blocks * share ** args.fail_limit
+        print(f"true phase: ebn0 {ebn0} dB payload BER {ber:.2e} decoded distance max {distances.max()}, "
+              f"counted share {share:.3f}, expected drops in {args.blocks} blocks {drops:.2e}", flush=True)
+        if ebn0 >= ACCURACY_LOW_DB and drops >= DROPS_ALLOWED:
+            print(f"FAIL the true phase would drop at {ebn0} dB", flush=True)
+            ok = False
 
-    print(f"margin: true phase at most {worst_true}, wrong phase at least {worst_wrong}, "
-          f"FAIL_DIST {args.fail_dist}", flush=True)
-    if worst_true <= args.fail_dist < worst_wrong:
-        print("PASS FAIL_DIST separates the phases", flush=True)
-        return 0
-    print("FAIL FAIL_DIST does not separate the phases", flush=True)
-    return 1
+    print("PASS FAIL_DIST separates the phases" if ok else "FAIL quality-drop margin", flush=True)
+    return 0 if ok else 1
 
 
 if __name__ == "__main__":
