@@ -290,6 +290,18 @@ erasures and register writes. Framed blocks are at least 102 cycles apart,
 so bursts never overlap. Measured from the first bit of a gap-free block, word
 0 comes L_REL + 102 or L_REL + 103 cycles later, at most 419.
 
+Low confidence
+~~~~~~~~~~~~~~
+
+A block is low-confidence when the mean of its conditioned LLR magnitudes is
+below FLOOR or when more of its positions were erased than ERASE_LIMIT. Such a
+block is never clean. The default ERASE_LIMIT of 280 is the largest number of
+positions that one erasure burst of 256 bits can erase, because an erase flag
+covers 20 whole lanes. Several bursts can erase 4 rows at 4 common columns,
+and when these 16 positions carry a weight-16 codeword of the product code,
+the decoder cannot tell the two codewords apart. With the default limit such a
+block is flagged unless all its bursts together erase 280 positions or fewer.
+
 Status word
 ~~~~~~~~~~~
 
@@ -432,7 +444,7 @@ gets pslverr and has no effect.
    * - 0x014
      - COND
      - RW
-     - 4..0 GAIN in 1/8 (8), 11..8 FLOOR (1), 30..16 ERASE_LIMIT (2048)
+     - 4..0 GAIN in 1/8 (8), 11..8 FLOOR (1), 30..16 ERASE_LIMIT (280)
    * - 0x018
      - STATUS
      - RO
