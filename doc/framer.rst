@@ -273,8 +273,9 @@ output cycle by cycle. Bound checkers carry the assertions.
        before that of the current one. The test fails unless a drop has
        relocked on a candidate that starts in the last accepted word. The
        feedback model sets ``fb_fail`` from the decoded alignment distance
-       (0 at the true phase, 28 at a wrong phase of an all-zero block)
-       against a FAIL_DIST of 16
+       against the default FAIL_DIST of 4, with 0 at the true phase and 6 at
+       a wrong phase of an all-zero block (the least distance that the
+       chapter "Interface specification" reports for the default word)
    * - cond
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts

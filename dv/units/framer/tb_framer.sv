@@ -8,8 +8,8 @@ module tb_framer;
   localparam int SPLIT_MAX = 4;
   localparam longint WATCHDOG = 2_000_000;
   localparam logic [63:0] ALIGN_DEFAULT = 64'hB5D3_8A1E_6C47_F902;
-  localparam int FAIL_DIST = 16;
-  localparam int WRONG_PHASE_DIST = 28;
+  localparam int FAIL_DIST = 4;
+  localparam int WRONG_PHASE_DIST = 6;
 
   localparam int HUNT = 0;
   localparam int VERIFY = 1;
@@ -476,8 +476,9 @@ module tb_framer;
   endtask
 
   // Distance of the decoded alignment field from the alignment word. A block
-  // at the true phase keeps its field, and an all-zero block framed at a
-  // wrong phase decodes to a field WRONG_PHASE_DIST bits off.
+  // at the true phase keeps its field. An all-zero block framed at a wrong
+  // phase is given the least distance measured for the default word, to test
+  // at the smallest margin.
   function automatic int decoded_distance(int i);
     return (m_blocks[i].start % BLOCK) == m_true_phase ? 0 : WRONG_PHASE_DIST;
   endfunction
