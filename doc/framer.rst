@@ -36,7 +36,7 @@ The framer is built from one module per part.
    * - ``imt_rx_framer_search``
      - Distance of the window to ALIGN at the 160 offsets, match bits
    * - ``imt_rx_framer_cand``
-     - Four searches of the match bits, shadow candidate selection and the
+     - Three searches of the match bits, shadow candidate selection and the
        shadow record
    * - ``imt_rx_framer_pick``
      - One search: first and second match above a bound
@@ -115,13 +115,15 @@ after 102 when j is 96 or more.
      - Marks the block start, checks the marker, counts misses
 
 Search trees run beside the state machine on the match bits of the word.
-One covers the whole word, and three search above a bound: the tracked
-offset, the held shadow candidate and the shadow candidate recorded in the
-previous cycle. Each gives the first and the second match, with the marker
-position one block on. The state machine only selects among them, so the hunt
-that follows a miss in the same word costs no extra stage. A quality drop and
-the shadow flag select among finished results and never reach the bound of a
-search, because they arrive late in the cycle.
+One covers the whole word, and two search above a bound: the tracked offset,
+and the shadow candidate, taken from its held copy or, when none is held,
+from the record of the previous cycle. Each gives the first and the second
+match, with the marker position one block on. The state machine only selects
+among them, so the hunt that follows a miss in the same word costs no extra
+stage. A quality drop selects among finished results and never reaches the
+bound of a search, because it arrives late in the cycle. The held and the
+recorded shadow bounds are both registers, so the choice between them is made
+at the start of the cycle.
 
 Each bound is held twice, as an offset and as a 160-bit thermometer with
 bit i set for every offset above it, and a search masks the match bits with

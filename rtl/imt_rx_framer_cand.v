@@ -99,33 +99,23 @@ module imt_rx_framer_cand (
   wire              grid_second;
   wire [NEXT_W-1:0] grid_second_next;
   wire [ LANES-1:0] grid_second_next_above;
-  wire              held_first;
-  wire [LANE_W-1:0] held_first_off;
-  wire              held_first_here;
-  wire              held_first_fired;
-  wire              held_first_last;
-  wire [NEXT_W-1:0] held_first_next;
-  wire [ LANES-1:0] held_first_next_above;
-  wire              held_second;
-  wire [NEXT_W-1:0] held_second_next;
-  wire [ LANES-1:0] held_second_next_above;
-  wire              record_first;
-  wire [LANE_W-1:0] record_first_off;
-  wire              record_first_here;
-  wire              record_first_fired;
-  wire              record_first_last;
-  wire [NEXT_W-1:0] record_first_next;
-  wire [ LANES-1:0] record_first_next_above;
-  wire              record_second;
-  wire [NEXT_W-1:0] record_second_next;
-  wire [ LANES-1:0] record_second_next_above;
+  wire              shadow_first;
+  wire [LANE_W-1:0] shadow_first_off;
+  wire              shadow_first_here;
+  wire              shadow_first_fired;
+  wire              shadow_first_last;
+  wire [NEXT_W-1:0] shadow_first_next;
+  wire [ LANES-1:0] shadow_first_next_above;
+  wire              shadow_second;
+  wire [NEXT_W-1:0] shadow_second_next;
+  wire [ LANES-1:0] shadow_second_next_above;
   wire              any_second;
   wire [NEXT_W-1:0] any_second_next;
   wire [ LANES-1:0] any_second_next_above;
 
-  // Search above the grid position, the held shadow candidate and the recorded
-  // one, and select among the results. The quality drop and the shadow flag then
-  // act at the tail of the search and never at its bound.
+  // Search above the grid position and above the shadow candidate, held or
+  // recorded in the previous cycle, and select among the results. The quality
+  // drop then acts at the tail of the search and never at its bound.
   imt_rx_framer_pick u_pick_bound (
       .pick_match            (srch_match_s3),
       .pick_above            (frm_grid_above_q),
@@ -143,38 +133,21 @@ module imt_rx_framer_cand (
       .pick_second_next_above(grid_second_next_above)
   );
 
-  imt_rx_framer_pick u_pick_held (
+  imt_rx_framer_pick u_pick_shadow (
       .pick_match            (srch_match_s3),
-      .pick_above            (frm_shadow_above_q),
+      .pick_above            (shadow_above_in),
       .pick_fired_mask       (fired_mask),
       .pick_last_mask        (last_mask),
-      .pick_first            (held_first),
-      .pick_first_off        (held_first_off),
-      .pick_first_here       (held_first_here),
-      .pick_first_fired      (held_first_fired),
-      .pick_first_last       (held_first_last),
-      .pick_first_next       (held_first_next),
-      .pick_first_next_above (held_first_next_above),
-      .pick_second           (held_second),
-      .pick_second_next      (held_second_next),
-      .pick_second_next_above(held_second_next_above)
-  );
-
-  imt_rx_framer_pick u_pick_record (
-      .pick_match            (srch_match_s3),
-      .pick_above            (frm_rec_above_q),
-      .pick_fired_mask       (fired_mask),
-      .pick_last_mask        (last_mask),
-      .pick_first            (record_first),
-      .pick_first_off        (record_first_off),
-      .pick_first_here       (record_first_here),
-      .pick_first_fired      (record_first_fired),
-      .pick_first_last       (record_first_last),
-      .pick_first_next       (record_first_next),
-      .pick_first_next_above (record_first_next_above),
-      .pick_second           (record_second),
-      .pick_second_next      (record_second_next),
-      .pick_second_next_above(record_second_next_above)
+      .pick_first            (shadow_first),
+      .pick_first_off        (shadow_first_off),
+      .pick_first_here       (shadow_first_here),
+      .pick_first_fired      (shadow_first_fired),
+      .pick_first_last       (shadow_first_last),
+      .pick_first_next       (shadow_first_next),
+      .pick_first_next_above (shadow_first_next_above),
+      .pick_second           (shadow_second),
+      .pick_second_next      (shadow_second_next),
+      .pick_second_next_above(shadow_second_next_above)
   );
 
   imt_rx_framer_pick u_pick_any (
@@ -195,16 +168,6 @@ module imt_rx_framer_cand (
   );
 
   // Select the shadow search while a quality drop takes the shadow
-  wire shadow_first = frm_shadow_q ? held_first : record_first;
-  wire [LANE_W-1:0] shadow_first_off = frm_shadow_q ? held_first_off : record_first_off;
-  wire shadow_first_here = frm_shadow_q ? held_first_here : record_first_here;
-  wire shadow_first_fired = frm_shadow_q ? held_first_fired : record_first_fired;
-  wire shadow_first_last = frm_shadow_q ? held_first_last : record_first_last;
-  wire [NEXT_W-1:0] shadow_first_next = frm_shadow_q ? held_first_next : record_first_next;
-  wire [LANES-1:0]  shadow_first_next_above = frm_shadow_q ? held_first_next_above : record_first_next_above;
-  wire shadow_second = frm_shadow_q ? held_second : record_second;
-  wire [NEXT_W-1:0] shadow_second_next = frm_shadow_q ? held_second_next : record_second_next;
-  wire [LANES-1:0]  shadow_second_next_above = frm_shadow_q ? held_second_next_above : record_second_next_above;
   wire bound_second = take_shadow_early ? shadow_second : grid_second;
   wire [NEXT_W-1:0] bound_second_next = take_shadow_early ? shadow_second_next : grid_second_next;
   wire [LANES-1:0]  bound_second_next_above = take_shadow_early ? shadow_second_next_above : grid_second_next_above;
