@@ -32,12 +32,17 @@ register outputs. You see the following at the ports:
 A write takes effect at the end of its access cycle, so a read in the next
 transfer returns the new value. Bits 1 and 0 of ``paddr`` are ignored. A
 FRAMER write with LOCK_COUNT or UNLOCK_COUNT equal to 0 stores 1 in that field.
+FAIL_LIMIT and FAIL_DIST are stored as written, so a FAIL_LIMIT of 0 reads back
+as 0 and turns the quality drop off, and FAIL_DIST reads back all seven bits,
+also values of 64 and more.
 
 Each completed write to ALIGN_LO, ALIGN_HI or FRAMER raises
 ``cfg_framer_write`` for one cycle, in the cycle after the access. The new
 values are on the ``cfg_*`` outputs from that same cycle. The settings leave
 the unit live, and the receive and transmit units sample them at their own
-block starts.
+block starts. FAIL_DIST leaves on ``cfg_fail_dist`` and is sampled with the
+alignment word in the block-start cycle, into the block's record in the
+iteration controller, which hands both to the output unit with the readout.
 
 Interrupt
 ---------
@@ -113,6 +118,11 @@ directed cases below with random events in between.
    * - Masks
      - All-ones and random writes to every RW register, zero counts, byte
        address bits ignored
+   * - FRAMER fields
+     - FAIL_DIST at 0, 1, 16, 63, 64 and 127 with its neighbours written at
+       random, FAIL_LIMIT at 0, and LOCK_COUNT and UNLOCK_COUNT at 0, each
+       read back and seen on ``cfg_fail_dist`` and the other ``cfg_*``
+       outputs
    * - Errors
      - Writes to read-only registers, reads and writes of unmapped addresses
    * - Back-to-back

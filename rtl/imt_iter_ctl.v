@@ -15,6 +15,7 @@ module imt_iter_ctl (
 
     input wire        cfg_early_term,
     input wire [63:0] cfg_align,
+    input wire [ 6:0] cfg_fail_dist,
     input wire [24:0] cfg_alpha,
     input wire [24:0] cfg_beta,
 
@@ -38,6 +39,7 @@ module imt_iter_ctl (
     output reg         ro_oslot,
     output reg  [ 2:0] ro_passes,
     output reg  [63:0] ro_align,
+    output reg  [ 6:0] ro_fail_dist,
     output reg         ro_lock_lost,
     output reg         ro_marker_miss,
     output reg         ro_low_conf,
@@ -77,6 +79,7 @@ module imt_iter_ctl (
   // Block records, written at the block start and at the block end
   reg                   rec_et       [0:RECORDS-1];
   reg     [       63:0] rec_align    [0:RECORDS-1];
+  reg     [        6:0] rec_fail_dist[0:RECORDS-1];
   reg     [TABLE_W-1:0] rec_alpha    [0:RECORDS-1];
   reg     [TABLE_W-1:0] rec_beta     [0:RECORDS-1];
   reg     [TABLE_W-1:0] rec_beta_eff [0:RECORDS-1];
@@ -130,6 +133,7 @@ module imt_iter_ctl (
     if (frm_sob) begin
       rec_et[sob_cnt]    <= cfg_early_term;
       rec_align[sob_cnt] <= cfg_align;
+      rec_fail_dist[sob_cnt] <= cfg_fail_dist;
       rec_alpha[sob_cnt] <= cfg_alpha;
       rec_beta[sob_cnt]  <= cfg_beta;
     end
@@ -318,6 +322,7 @@ module imt_iter_ctl (
       ro_oslot       <= 1'b0;
       ro_passes      <= 3'd0;
       ro_align       <= 64'd0;
+      ro_fail_dist   <= 7'd0;
       ro_lock_lost   <= 1'b0;
       ro_marker_miss <= 1'b0;
       ro_low_conf    <= 1'b0;
@@ -331,6 +336,7 @@ module imt_iter_ctl (
         ro_oslot       <= ro_cnt[0];
         ro_passes      <= ctx_run[ro_ctx_sel];
         ro_align       <= rec_align[ro_blk];
+        ro_fail_dist   <= rec_fail_dist[ro_blk];
         ro_lock_lost   <= rec_lock_lost[ro_blk];
         ro_marker_miss <= rec_miss[ro_blk];
         ro_low_conf    <= rec_low_conf[ro_blk];

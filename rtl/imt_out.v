@@ -9,6 +9,7 @@ module imt_out (
     input  wire         ro_oslot,
     input  wire [  2:0] ro_passes,
     input  wire [ 63:0] ro_align,
+    input  wire [  6:0] ro_fail_dist,
     input  wire         ro_lock_lost,
     input  wire         ro_marker_miss,
     input  wire         ro_low_conf,
@@ -71,6 +72,8 @@ module imt_out (
   localparam integer COL_ACC_W = IMT_N * ROW_SYN_W;
   localparam integer COL_OR_W = 32;
   localparam integer COL_OR_SPAN = COL_ACC_W / COL_OR_W;
+  localparam integer DIST_W = IMT_FAIL_DIST_W;
+  localparam integer ALIGN_BYTES = ALIGN_W / 8;
 
   // Payload word w starts 64 bits into the information stream
   localparam integer HEAD_W = IMT_ALIGN_W;
@@ -121,6 +124,7 @@ module imt_out (
   reg               chk_slot_q;
   reg [        2:0] chk_passes_q;
   reg [ALIGN_W-1:0] chk_align_q;
+  reg [ DIST_W-1:0] chk_fail_dist_q;
   reg               chk_lock_lost_q;
   reg               chk_marker_miss_q;
   reg               chk_low_conf_q;
@@ -133,6 +137,7 @@ module imt_out (
       chk_slot_q        <= ro_oslot;
       chk_passes_q      <= ro_passes;
       chk_align_q       <= ro_align;
+      chk_fail_dist_q   <= ro_fail_dist;
       chk_lock_lost_q   <= ro_lock_lost;
       chk_marker_miss_q <= ro_marker_miss;
       chk_low_conf_q    <= ro_low_conf;
@@ -318,12 +323,43 @@ module imt_out (
   end
 
   // Compare the decoded alignment field
-  reg chk_align_err_q;
+  reg               chk_align_err_q;
+  reg [ALIGN_W-1:0] chk_align_diff_s2;
 
   always @(posedge clk) begin
     if (chk_v_s1 && chk_first_s1) begin
-      chk_align_err_q <= (chk_dec_s1[0+:ALIGN_W] != chk_align_q);
+      chk_align_err_q   <= (chk_dec_s1[0+:ALIGN_W] != chk_align_q);
+      chk_align_diff_s2 <= chk_dec_s1[0+:ALIGN_W] ^ chk_align_q;
     end
+  end
+
+  // Count the differing bits over four stages. The difference holds for the whole readout,
+  // so the stages run free and settle long before the status is composed after the last pair.
+  reg [ALIGN_BYTES*BYTE_CNT_W-1:0] chk_align_byte_s3;
+  reg [                   4*5-1:0] chk_align_pair_s4;
+  reg [                DIST_W-1:0] chk_align_dist_s5;
+  reg                              chk_align_dist_over_s6;
+
+  generate
+    for (i = 0; i < ALIGN_BYTES; i = i + 1) begin : g_align_byte
+      always @(posedge clk) begin
+        chk_align_byte_s3[i*BYTE_CNT_W+:BYTE_CNT_W] <= byte_count(chk_align_diff_s2[i*8+:8]);
+      end
+    end
+    for (i = 0; i < 4; i = i + 1) begin : g_align_pair
+      always @(posedge clk) begin
+        chk_align_pair_s4[i*5+:5] <= chk_align_byte_s3[(2*i)*BYTE_CNT_W+:BYTE_CNT_W]
+            + chk_align_byte_s3[(2*i+1)*BYTE_CNT_W+:BYTE_CNT_W];
+      end
+    end
+  endgenerate
+
+  wire [5:0] chk_align_low_s4 = chk_align_pair_s4[0+:5] + chk_align_pair_s4[5+:5];
+  wire [5:0] chk_align_high_s4 = chk_align_pair_s4[10+:5] + chk_align_pair_s4[15+:5];
+
+  always @(posedge clk) begin
+    chk_align_dist_s5      <= {1'b0, chk_align_low_s4} + {1'b0, chk_align_high_s4};
+    chk_align_dist_over_s6 <= (chk_align_dist_s5 > chk_fail_dist_q);
   end
 
   // Compose the status word after the last pair
@@ -341,17 +377,20 @@ module imt_out (
   assign chk_status_s4[IMT_ST_CORR_LO+:IMT_ST_CORR_W] = chk_corr_q;
   assign chk_status_s4[IMT_ST_SEQ_LO+:IMT_ST_SEQ_W]   = chk_seq_q;
 
-  // Keep one status and epoch per output slot
-  reg [2*STATUS_W-1:0]    chk_status_q;
+  // Keep one status, epoch and quality verdict per output slot
+  reg [   2*STATUS_W-1:0] chk_status_q;
   reg [2*IMT_EPOCH_W-1:0] chk_epoch_slot_q;
+  reg [              1:0] chk_dist_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_status_q     <= {2 * STATUS_W{1'b0}};
       chk_epoch_slot_q <= {2 * IMT_EPOCH_W{1'b0}};
+      chk_dist_slot_q  <= 2'b00;
     end else if (chk_v_s4 && chk_last_s4) begin
       chk_status_q[chk_slot_q*STATUS_W+:STATUS_W]           <= chk_status_s4;
       chk_epoch_slot_q[chk_slot_q*IMT_EPOCH_W+:IMT_EPOCH_W] <= chk_epoch_q;
+      chk_dist_slot_q[chk_slot_q]                           <= chk_align_dist_over_s6;
     end
   end
 
@@ -365,6 +404,7 @@ module imt_out (
   reg                       rel_slot_q;
   reg  [      STATUS_W-1:0] rel_status_q;
   reg  [   IMT_EPOCH_W-1:0] rel_epoch_q;
+  reg                       rel_align_dist_over_q;
 
   // Word w needs a new buffer word unless w is a nonzero multiple of three.
   // Word 89 would need word 60, which does not exist, so zeros are shifted in.
@@ -399,8 +439,9 @@ module imt_out (
   // Take the block's status when the release starts
   always @(posedge clk) begin
     if (rel_start) begin
-      rel_status_q <= chk_status_q[rel_oslot*STATUS_W+:STATUS_W];
-      rel_epoch_q  <= chk_epoch_slot_q[rel_oslot*IMT_EPOCH_W+:IMT_EPOCH_W];
+      rel_status_q          <= chk_status_q[rel_oslot*STATUS_W+:STATUS_W];
+      rel_epoch_q           <= chk_epoch_slot_q[rel_oslot*IMT_EPOCH_W+:IMT_EPOCH_W];
+      rel_align_dist_over_q <= chk_dist_slot_q[rel_oslot];
     end
   end
 
@@ -421,6 +462,7 @@ module imt_out (
   reg                   rel_last_s2;
   reg [   STATUS_W-1:0] rel_status_s2;
   reg [IMT_EPOCH_W-1:0] rel_epoch_s2;
+  reg                   rel_align_dist_over_s2;
   reg [INFO_PAIR_W-1:0] rel_cur_q;
   reg [     PREV_W-1:0] rel_prev_q;
 
@@ -448,8 +490,9 @@ module imt_out (
   // Move the status along with word 0, because the next release can start before word 89 is out
   always @(posedge clk) begin
     if (rel_v_s1 && rel_first_s1) begin
-      rel_status_s2 <= rel_status_q;
-      rel_epoch_s2  <= rel_epoch_q;
+      rel_status_s2          <= rel_status_q;
+      rel_epoch_s2           <= rel_epoch_q;
+      rel_align_dist_over_s2 <= rel_align_dist_over_q;
     end
   end
 
@@ -485,8 +528,7 @@ module imt_out (
       rx_out_status <= (rel_v_s2 && rel_last_s2) ? rel_status_s2 : {STATUS_W{1'b0}};
       fb_valid <= rel_v_s2 && rel_first_s2;
       fb_fail <= rel_v_s2 && rel_first_s2
-          && (rel_status_s2[IMT_ST_UNCORR] || rel_status_s2[IMT_ST_ALIGN_ERR])
-          && !rel_status_s2[IMT_ST_MARK_MISS];
+          && rel_align_dist_over_s2 && !rel_status_s2[IMT_ST_MARK_MISS];
       fb_epoch <= (rel_v_s2 && rel_first_s2) ? rel_epoch_s2 : {IMT_EPOCH_W{1'b0}};
     end
   end

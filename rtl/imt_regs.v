@@ -23,6 +23,7 @@ module imt_regs (
     output wire [  3:0] cfg_lock_count,
     output wire [  3:0] cfg_unlock_count,
     output wire [  3:0] cfg_fail_limit,
+    output wire [  6:0] cfg_fail_dist,
     output reg          cfg_framer_write,
     output wire [  4:0] cfg_gain,
     output wire [  3:0] cfg_floor,
@@ -73,6 +74,7 @@ module imt_regs (
   localparam integer FRM_LOCK_LO = 8;
   localparam integer FRM_UNLOCK_LO = 12;
   localparam integer FRM_FAIL_LO = 16;
+  localparam integer FRM_DIST_LO = 20;
   localparam integer COND_GAIN_LO = 0;
   localparam integer COND_FLOOR_LO = 8;
   localparam integer COND_ERASE_LO = 16;
@@ -138,6 +140,7 @@ module imt_regs (
   reg  [     IMT_COUNT_W-1:0] frm_lock_count_q;
   reg  [     IMT_COUNT_W-1:0] frm_unlock_count_q;
   reg  [     IMT_COUNT_W-1:0] frm_fail_limit_q;
+  reg  [ IMT_FAIL_DIST_W-1:0] frm_fail_dist_q;
   reg  [     IMT_PARAM_W-1:0] cond_gain_q;
   reg  [      IMT_MEAN_W-1:0] cond_floor_q;
   reg  [IMT_ERASED_CNT_W-1:0] cond_erase_limit_q;
@@ -154,6 +157,7 @@ module imt_regs (
       frm_lock_count_q   <= IMT_LOCK_CNT_DEFAULT;
       frm_unlock_count_q <= IMT_UNLOCK_CNT_DEFAULT;
       frm_fail_limit_q   <= IMT_FAIL_LIM_DEFAULT;
+      frm_fail_dist_q    <= IMT_FAIL_DIST_DEFAULT;
       cond_gain_q        <= IMT_GAIN_DEFAULT;
       cond_floor_q       <= IMT_FLOOR_DEFAULT;
       cond_erase_limit_q <= IMT_ERASE_LIM_DEFAULT;
@@ -176,6 +180,7 @@ module imt_regs (
         frm_unlock_count_q <= (frm_unlock_count_wr == {IMT_COUNT_W{1'b0}}) ? 4'd1
             : frm_unlock_count_wr;
         frm_fail_limit_q <= pwdata[FRM_FAIL_LO+:IMT_COUNT_W];
+        frm_fail_dist_q <= pwdata[FRM_DIST_LO+:IMT_FAIL_DIST_W];
       end
 
       if (reg_wr[SEL_COND]) begin
@@ -204,6 +209,7 @@ module imt_regs (
   assign cfg_lock_count   = frm_lock_count_q;
   assign cfg_unlock_count = frm_unlock_count_q;
   assign cfg_fail_limit   = frm_fail_limit_q;
+  assign cfg_fail_dist    = frm_fail_dist_q;
   assign cfg_gain         = cond_gain_q;
   assign cfg_floor        = cond_floor_q;
   assign cfg_erase_limit  = cond_erase_limit_q;
@@ -350,7 +356,13 @@ module imt_regs (
   assign reg_rd_value[SEL_ALIGN_LO*DATA_W+:DATA_W] = align_q[31:0];
   assign reg_rd_value[SEL_ALIGN_HI*DATA_W+:DATA_W] = align_q[63:32];
   assign reg_rd_value[SEL_FRAMER*DATA_W+:DATA_W] = {
-    12'd0, frm_fail_limit_q, frm_unlock_count_q, frm_lock_count_q, 2'd0, frm_threshold_q
+    5'd0,
+    frm_fail_dist_q,
+    frm_fail_limit_q,
+    frm_unlock_count_q,
+    frm_lock_count_q,
+    2'd0,
+    frm_threshold_q
   };
   assign reg_rd_value[SEL_COND*DATA_W+:DATA_W] = {
     1'b0, cond_erase_limit_q, 4'd0, cond_floor_q, 3'd0, cond_gain_q

@@ -67,6 +67,7 @@ module imt_top (
   wire [IMT_COUNT_W-1:0]                cfg_lock_count;
   wire [IMT_COUNT_W-1:0]                cfg_unlock_count;
   wire [IMT_COUNT_W-1:0]                cfg_fail_limit;
+  wire [IMT_FAIL_DIST_W-1:0]            cfg_fail_dist;
   wire                                  cfg_framer_write;
   wire [IMT_PARAM_W-1:0]                cfg_gain;
   wire [IMT_MEAN_W-1:0]                 cfg_floor;
@@ -144,6 +145,7 @@ module imt_top (
   wire                                  ro_oslot;
   wire [IMT_PASS_W-1:0]                 ro_passes;
   wire [IMT_ALIGN_W-1:0]                ro_align;
+  wire [IMT_FAIL_DIST_W-1:0]            ro_fail_dist;
   wire                                  ro_lock_lost;
   wire                                  ro_marker_miss;
   wire                                  ro_low_conf;
@@ -198,6 +200,7 @@ module imt_top (
     .cfg_lock_count   (cfg_lock_count),
     .cfg_unlock_count (cfg_unlock_count),
     .cfg_fail_limit   (cfg_fail_limit),
+    .cfg_fail_dist    (cfg_fail_dist),
     .cfg_framer_write (cfg_framer_write),
     .cfg_gain         (cfg_gain),
     .cfg_floor        (cfg_floor),
@@ -293,6 +296,7 @@ module imt_top (
     .cnd_blk_epoch       (cnd_blk_epoch),
     .cfg_early_term      (cfg_early_term),
     .cfg_align           (cfg_align),
+    .cfg_fail_dist       (cfg_fail_dist),
     .cfg_alpha           (cfg_alpha),
     .cfg_beta            (cfg_beta),
     .siso_in_valid       (siso_in_valid),
@@ -314,6 +318,7 @@ module imt_top (
     .ro_oslot            (ro_oslot),
     .ro_passes           (ro_passes),
     .ro_align            (ro_align),
+    .ro_fail_dist        (ro_fail_dist),
     .ro_lock_lost        (ro_lock_lost),
     .ro_marker_miss      (ro_marker_miss),
     .ro_low_conf         (ro_low_conf),
@@ -411,6 +416,7 @@ module imt_top (
     .ro_oslot       (ro_oslot),
     .ro_passes      (ro_passes),
     .ro_align       (ro_align),
+    .ro_fail_dist   (ro_fail_dist),
     .ro_lock_lost   (ro_lock_lost),
     .ro_marker_miss (ro_marker_miss),
     .ro_low_conf    (ro_low_conf),

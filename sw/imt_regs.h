@@ -31,7 +31,7 @@
 /* CTRL */
 #define IMT_CTRL_EARLY_TERM     0x00000001u
 
-/* FRAMER; a lock or unlock count written as 0 reads back as 1 */
+/* FRAMER; a lock or unlock count written as 0 reads back as 1, a fail limit of 0 stays 0 */
 #define IMT_FRAMER_THRESH_SHIFT 0u
 #define IMT_FRAMER_THRESH_MASK  0x0000003Fu
 #define IMT_FRAMER_LOCK_SHIFT   8u
@@ -40,6 +40,8 @@
 #define IMT_FRAMER_UNLOCK_MASK  0x0000F000u
 #define IMT_FRAMER_FAIL_SHIFT   16u
 #define IMT_FRAMER_FAIL_MASK    0x000F0000u
+#define IMT_FRAMER_DIST_SHIFT   20u
+#define IMT_FRAMER_DIST_MASK    0x07F00000u
 
 /* COND */
 #define IMT_COND_GAIN_SHIFT     0u
@@ -92,7 +94,7 @@
 #define IMT_CTRL_RESET          0x00000001u
 #define IMT_ALIGN_LO_RESET      0x6C47F902u
 #define IMT_ALIGN_HI_RESET      0xB5D38A1Eu
-#define IMT_FRAMER_RESET        0x00045308u
+#define IMT_FRAMER_RESET        0x01045308u
 #define IMT_COND_RESET          0x08000108u
 #define IMT_IRQ_MASK_RESET      0x00000000u
 #define IMT_MEAN_RESET(i)       (0x00001000u | ((uint32_t)(i) < 12u ? 8u + 2u * (uint32_t)(i) : 31u))

@@ -13,6 +13,7 @@ module imt_iter_ctl_props (
     input wire [ 2:0] cnd_blk_epoch,
     input wire        cfg_early_term,
     input wire [63:0] cfg_align,
+    input wire [ 6:0] cfg_fail_dist,
     input wire [24:0] cfg_alpha,
     input wire [24:0] cfg_beta,
     input wire        ld_done,
@@ -44,6 +45,7 @@ module imt_iter_ctl_props (
   wire          ro_oslot;
   wire [   2:0] ro_passes;
   wire [  63:0] ro_align;
+  wire [   6:0] ro_fail_dist;
   wire          ro_lock_lost;
   wire          ro_marker_miss;
   wire          ro_low_conf;
@@ -86,6 +88,7 @@ module imt_iter_ctl_props (
       .cnd_blk_epoch      (cnd_blk_epoch),
       .cfg_early_term     (cfg_early_term),
       .cfg_align          (cfg_align),
+      .cfg_fail_dist      (cfg_fail_dist),
       .cfg_alpha          (cfg_alpha),
       .cfg_beta           (cfg_beta),
       .siso_in_valid      (siso_in_valid),
@@ -107,6 +110,7 @@ module imt_iter_ctl_props (
       .ro_oslot           (ro_oslot),
       .ro_passes          (ro_passes),
       .ro_align           (ro_align),
+      .ro_fail_dist       (ro_fail_dist),
       .ro_lock_lost       (ro_lock_lost),
       .ro_marker_miss     (ro_marker_miss),
       .ro_low_conf        (ro_low_conf),

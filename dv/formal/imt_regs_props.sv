@@ -23,7 +23,7 @@ module imt_regs_props (
   `include "imt_params.vh"
   `include "imt_regmap.vh"
 
-  localparam integer CFG_W = 317;
+  localparam integer CFG_W = 324;
 
   wire [ 31:0] prdata;
   wire         pready;
@@ -35,6 +35,7 @@ module imt_regs_props (
   wire [  3:0] cfg_lock_count;
   wire [  3:0] cfg_unlock_count;
   wire [  3:0] cfg_fail_limit;
+  wire [  6:0] cfg_fail_dist;
   wire         cfg_framer_write;
   wire [  4:0] cfg_gain;
   wire [  3:0] cfg_floor;
@@ -61,6 +62,7 @@ module imt_regs_props (
       .cfg_lock_count  (cfg_lock_count),
       .cfg_unlock_count(cfg_unlock_count),
       .cfg_fail_limit  (cfg_fail_limit),
+      .cfg_fail_dist   (cfg_fail_dist),
       .cfg_framer_write(cfg_framer_write),
       .cfg_gain        (cfg_gain),
       .cfg_floor       (cfg_floor),
@@ -87,6 +89,7 @@ module imt_regs_props (
     cfg_lock_count,
     cfg_unlock_count,
     cfg_fail_limit,
+    cfg_fail_dist,
     cfg_gain,
     cfg_floor,
     cfg_erase_limit,

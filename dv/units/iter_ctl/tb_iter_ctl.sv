@@ -35,6 +35,7 @@ module tb_iter_ctl;
   logic [   2:0] cnd_blk_epoch;
   logic          cfg_early_term;
   logic [  63:0] cfg_align;
+  logic [   6:0] cfg_fail_dist;
   logic [  24:0] cfg_alpha;
   logic [  24:0] cfg_beta;
 
@@ -67,6 +68,7 @@ module tb_iter_ctl;
   wire           ro_oslot;
   wire  [   2:0] ro_passes;
   wire  [  63:0] ro_align;
+  wire  [   6:0] ro_fail_dist;
   wire           ro_lock_lost;
   wire           ro_marker_miss;
   wire           ro_low_conf;
@@ -111,6 +113,7 @@ module tb_iter_ctl;
       .cnd_blk_epoch      (cnd_blk_epoch),
       .cfg_early_term     (cfg_early_term),
       .cfg_align          (cfg_align),
+      .cfg_fail_dist      (cfg_fail_dist),
       .cfg_alpha          (cfg_alpha),
       .cfg_beta           (cfg_beta),
       .siso_in_valid      (siso_in_valid),
@@ -132,6 +135,7 @@ module tb_iter_ctl;
       .ro_oslot           (ro_oslot),
       .ro_passes          (ro_passes),
       .ro_align           (ro_align),
+      .ro_fail_dist       (ro_fail_dist),
       .ro_lock_lost       (ro_lock_lost),
       .ro_marker_miss     (ro_marker_miss),
       .ro_low_conf        (ro_low_conf),
@@ -267,6 +271,7 @@ module tb_iter_ctl;
     int        t;
     bit        et;
     bit [63:0] align;
+    bit [6:0]  fail_dist;
     bit [24:0] alpha;
     bit [24:0] beta;
     bit [4:0]  clip;
@@ -332,6 +337,7 @@ module tb_iter_ctl;
   always @(posedge clk) begin
     cfg_early_term      <= ($urandom_range(3) != 0);
     cfg_align           <= {$urandom, $urandom};
+    cfg_fail_dist       <= 7'($urandom);
     cfg_alpha           <= 25'($urandom);
     cfg_beta            <= 25'($urandom);
     cnd_blk_low_conf    <= $urandom;
@@ -349,6 +355,7 @@ module tb_iter_ctl;
       b = base + n_sob;
       blk[b].et    = cfg_early_term;
       blk[b].align = cfg_align;
+      blk[b].fail_dist = cfg_fail_dist;
       blk[b].alpha = cfg_alpha;
       blk[b].beta  = cfg_beta;
       n_sob++;
@@ -588,6 +595,7 @@ module tb_iter_ctl;
            ));
     end
     if (ro_ctx != b[0] || ro_oslot != b[0] || ro_seq != 8'(b - base) || ro_align != blk[b].align ||
+        ro_fail_dist != blk[b].fail_dist ||
         ro_lock_lost != blk[b].lock_lost || ro_marker_miss != blk[b].miss || ro_low_conf != blk[b].low_conf ||
         ro_epoch != blk[b].epoch) begin
       fail($sformatf("block %0d readout fields", b));

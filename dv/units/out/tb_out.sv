@@ -23,6 +23,7 @@ module tb_out;
     bit            oslot;
     bit    [  2:0] passes;
     bit    [ 63:0] align;
+    bit    [  6:0] fail_dist;
     bit            lock_lost;
     bit            marker_miss;
     bit            low_conf;
@@ -33,6 +34,8 @@ module tb_out;
     bit            dropped;
     int            drop_cycle;
     bit    [ 31:0] status;
+    int            align_dist;
+    bit            quality_fail;
     bit    [159:0] words         [WORDS];
 
     // Syndrome of one line by polynomial division, highest power first
@@ -67,6 +70,10 @@ module tb_out;
         corrected += $countones(dec[i] ^ h[i]);
       end
       align_err = (dec[0][63:0] != align);
+
+      // A block counts toward the quality drop by the distance of its decoded alignment field
+      align_dist = $countones(dec[0][63:0] ^ align);
+      quality_fail = !marker_miss && (align_dist > int'(fail_dist));
       clean = !uncorr && !align_err && !lock_lost && !low_conf;
       status = {
         seq, corrected[14:0], passes, align_err, low_conf, marker_miss, lock_lost, uncorr, clean
@@ -134,6 +141,7 @@ module tb_out;
   logic         ro_oslot;
   logic [  2:0] ro_passes;
   logic [ 63:0] ro_align;
+  logic [  6:0] ro_fail_dist;
   logic         ro_lock_lost;
   logic         ro_marker_miss;
   logic         ro_low_conf;
@@ -173,6 +181,7 @@ module tb_out;
       .ro_oslot      (ro_oslot),
       .ro_passes     (ro_passes),
       .ro_align      (ro_align),
+      .ro_fail_dist  (ro_fail_dist),
       .ro_lock_lost  (ro_lock_lost),
       .ro_marker_miss(ro_marker_miss),
       .ro_low_conf   (ro_low_conf),
@@ -354,7 +363,7 @@ module tb_out;
           fail($sformatf("%s word %0d: status %h, expected %h", blk.name, w, rx_out_status,
                          blk.status));
         if (fb_valid != (w == 0)
-            || fb_fail != ((w == 0) && (blk.status[1] || blk.status[5]) && !blk.status[3])
+            || fb_fail != ((w == 0) && blk.quality_fail)
             || fb_epoch != ((w == 0) ? blk.epoch : 3'd0))
           fail($sformatf("%s word %0d: feedback %0b %0b %0d", blk.name, w, fb_valid, fb_fail,
                          fb_epoch));
@@ -363,9 +372,10 @@ module tb_out;
                          ev_blk_status));
         if (w == WORDS - 1) begin
           released++;
-          $display("cycle %0d: released %s, status %h (clean %0b uncorr %0b corrected %0d)", cyc,
-                   blk.name, rx_out_status, rx_out_status[0], rx_out_status[1],
-                   rx_out_status[23:9]);
+          $display(
+              "cycle %0d: released %s, status %h (clean %0b uncorr %0b corrected %0d, alignment distance %0d of %0d)",
+              cyc, blk.name, rx_out_status, rx_out_status[0], rx_out_status[1],
+              rx_out_status[23:9], blk.align_dist, blk.fail_dist);
         end
       end
 
@@ -388,6 +398,7 @@ module tb_out;
         ro_oslot       <= blk.oslot;
         ro_passes      <= blk.passes;
         ro_align       <= blk.align;
+        ro_fail_dist   <= blk.fail_dist;
         ro_lock_lost   <= blk.lock_lost;
         ro_marker_miss <= blk.marker_miss;
         ro_low_conf    <= blk.low_conf;
@@ -399,6 +410,7 @@ module tb_out;
         ro_oslot       <= 1'bx;
         ro_passes      <= 'x;
         ro_align       <= 'x;
+        ro_fail_dist   <= 'x;
         ro_lock_lost   <= 1'bx;
         ro_marker_miss <= 1'bx;
         ro_low_conf    <= 1'bx;
@@ -430,6 +442,28 @@ module tb_out;
 
   int seq_count;
 
+  // Quality cases as FAIL_DIST, distance, marker miss and uncorrectable
+  localparam int QUALITY_CASES = 17;
+  int quality_cases[QUALITY_CASES][4] = '{
+      '{16, 0, 0, 0},
+      '{16, 1, 0, 0},
+      '{16, 16, 0, 0},
+      '{16, 17, 0, 0},
+      '{16, 64, 0, 0},
+      '{0, 0, 0, 0},
+      '{0, 1, 0, 0},
+      '{63, 64, 0, 0},
+      '{64, 64, 0, 0},
+      '{127, 64, 0, 0},
+      '{16, 17, 1, 0},
+      '{16, 64, 1, 0},
+      '{0, 1, 1, 0},
+      '{16, 0, 0, 1},
+      '{16, 16, 0, 1},
+      '{16, 17, 0, 1},
+      '{0, 3, 1, 1}
+  };
+
   function automatic out_block new_block(string name, int start_cycle, int delay);
     out_block blk;
     blk = new();
@@ -440,6 +474,7 @@ module tb_out;
     blk.passes = 3'($urandom_range(6, 3));
     blk.epoch = 3'($urandom);
     blk.align = ALIGN_WORD;
+    blk.fail_dist = 7'd16;
     blk.start_cycle = start_cycle;
     blk.release_cycle = start_cycle + delay;
     seq_count++;
@@ -539,6 +574,56 @@ module tb_out;
     blocks.push_back(blk);
   endfunction
 
+  // Move the block's alignment word off its decoded field by the given number of bits
+  function automatic void set_align_distance(out_block blk, int distance);
+    int order[64];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    blk.align = blk.dec[0][63:0];
+    for (int i = 0; i < distance; i++) blk.align[order[i]] = ~blk.align[order[i]];
+  endfunction
+
+  // One quality case: FAIL_DIST, distance, marker miss, and residual errors outside the field
+  function automatic void add_quality_case(int start_cycle, int delay, int fail_dist,
+                                           int distance, bit miss, bit uncorr);
+    out_block blk;
+    blk = clean_block($sformatf("quality: FAIL_DIST %0d, distance %0d%s%s", fail_dist, distance,
+                                miss ? ", marker miss" : "", uncorr ? ", uncorrectable" : ""),
+                      start_cycle, delay);
+    blk.fail_dist = 7'(fail_dist);
+    blk.marker_miss = miss;
+    if (uncorr) flip(blk, $urandom_range(N - 1, 1), $urandom_range(N - 1));
+    set_align_distance(blk, distance);
+    blocks.push_back(blk);
+  endfunction
+
+  function automatic void add_quality(int start_cycle, int delay);
+    int step;
+    out_block blk;
+    step = 0;
+    foreach (quality_cases[i]) begin
+      add_quality_case(start_cycle + 160 * step, delay, quality_cases[i][0], quality_cases[i][1],
+                       quality_cases[i][2], quality_cases[i][3]);
+      step++;
+    end
+
+    // Residual errors inside the alignment field move the decoded field itself
+    blk = clean_block("quality: 20 decoded field errors", start_cycle + 160 * step, delay);
+    for (int c = 0; c < 20; c++) flip(blk, 0, 3 * c);
+    blocks.push_back(blk);
+    step++;
+
+    // Random FAIL_DIST and distance around the boundary
+    for (int i = 0; i < 6; i++) begin
+      int fail_dist;
+      fail_dist = $urandom_range(70);
+      add_quality_case(start_cycle + 160 * step, delay, fail_dist,
+                       (fail_dist > 63) ? $urandom_range(64) : fail_dist + $urandom_range(1),
+                       $urandom_range(3) == 0, $urandom_range(3) == 0);
+      step++;
+    end
+  endfunction
+
   // Releases at the closest spacing, each burst right after the last
   function automatic void add_back_to_back(int start_cycle, int count);
     out_block blk;
@@ -585,6 +670,7 @@ module tb_out;
     add_directed(20 + 1920, CHECK_LAT + 25);
     add_back_to_back(20 + 2 * 1920, 10);
     add_resets(5000);
+    add_quality(5600, CHECK_LAT);
     mark_dropped();
     foreach (blocks[i]) blocks[i].predict();
     last = blocks[blocks.size()-1].release_cycle + REL_LAT + WORDS + 20;

@@ -48,7 +48,7 @@ module tb_regs;
       W_CTRL: return 32'h1;
       W_ALIGN_LO: return 32'h6C47_F902;
       W_ALIGN_HI: return 32'hB5D3_8A1E;
-      W_FRAMER: return {12'd0, 4'd4, 4'd5, 4'd3, 2'd0, 6'd8};
+      W_FRAMER: return {5'd0, 7'd16, 4'd4, 4'd5, 4'd3, 2'd0, 6'd8};
       W_COND: return {1'b0, 15'd2048, 4'd0, 4'd1, 3'd0, 5'd8};
       default: ;
     endcase
@@ -74,7 +74,7 @@ module tb_regs;
       W_FRAMER: begin
         lock   = (data[11:8] == 0) ? 4'd1 : data[11:8];
         unlock = (data[15:12] == 0) ? 4'd1 : data[15:12];
-        return {12'd0, data[19:16], unlock, lock, 2'd0, data[5:0]};
+        return {5'd0, data[26:20], data[19:16], unlock, lock, 2'd0, data[5:0]};
       end
       W_COND: return data & 32'h7FFF_0F1F;
       W_IRQ_MASK: return data & 32'h3F;
@@ -105,6 +105,7 @@ module tb_regs;
   logic [  3:0] cfg_lock_count;
   logic [  3:0] cfg_unlock_count;
   logic [  3:0] cfg_fail_limit;
+  logic [  6:0] cfg_fail_dist;
   logic         cfg_framer_write;
   logic [  4:0] cfg_gain;
   logic [  3:0] cfg_floor;
@@ -147,6 +148,7 @@ module tb_regs;
       .cfg_lock_count  (cfg_lock_count),
       .cfg_unlock_count(cfg_unlock_count),
       .cfg_fail_limit  (cfg_fail_limit),
+      .cfg_fail_dist   (cfg_fail_dist),
       .cfg_framer_write(cfg_framer_write),
       .cfg_gain        (cfg_gain),
       .cfg_floor       (cfg_floor),
@@ -229,7 +231,8 @@ module tb_regs;
     if (cfg_align !== align) fail($sformatf("cfg_align %h, expected %h", cfg_align, align));
     if (cfg_threshold !== m_reg[W_FRAMER][5:0] || cfg_lock_count !== m_reg[W_FRAMER][11:8]
         || cfg_unlock_count !== m_reg[W_FRAMER][15:12]
-        || cfg_fail_limit !== m_reg[W_FRAMER][19:16])
+        || cfg_fail_limit !== m_reg[W_FRAMER][19:16]
+        || cfg_fail_dist !== m_reg[W_FRAMER][26:20])
       fail("framer settings");
     if (cfg_gain !== m_reg[W_COND][4:0] || cfg_floor !== m_reg[W_COND][11:8]
         || cfg_erase_limit !== m_reg[W_COND][30:16])
@@ -448,7 +451,8 @@ module tb_regs;
     read(12'h000, rdata);
     if (rdata != 32'h494D_5401) fail("ID value");
     read(12'h010, rdata);
-    if (rdata != 32'h0004_5308) fail($sformatf("FRAMER reset value %h", rdata));
+    if (rdata != 32'h0104_5308) fail($sformatf("FRAMER reset value %h", rdata));
+    if (cfg_fail_dist !== 7'd16) fail($sformatf("cfg_fail_dist after reset %0d", cfg_fail_dist));
     idle();
   endtask
 
@@ -469,6 +473,35 @@ module tb_regs;
     write(12'h013, 32'h000F_5A3F);
     read(12'h010, rdata);
     if (rdata != 32'h000F_5A3F) fail("byte address bits 1..0 not ignored");
+    idle();
+  endtask
+
+  // FAIL_DIST over its range with random neighbours, then the stored-as rules of the counts
+  task automatic test_framer_fields();
+    bit [6:0] distances[] = '{7'd0, 7'd1, 7'd16, 7'd63, 7'd64, 7'd127};
+    bit [31:0] data;
+    $display("cycle %0d: FRAMER fields", cyc);
+    foreach (distances[i]) begin
+      data = $urandom;
+      data[26:20] = distances[i];
+      data[11:8] = 4'($urandom_range(15, 1));
+      data[15:12] = 4'($urandom_range(15, 1));
+      write(12'h010, data);
+      read(12'h010, rdata);
+      if (rdata !== (data & 32'h07FF_FF3F))
+        fail($sformatf("FRAMER written %h read %h", data, rdata));
+      if (cfg_fail_dist !== distances[i] || cfg_fail_limit !== data[19:16])
+        fail($sformatf("cfg_fail_dist %0d, cfg_fail_limit %0d after writing %h", cfg_fail_dist,
+                       cfg_fail_limit, data));
+    end
+    data = {5'h1F, 7'd33, 4'd0, 4'd0, 4'd0, 2'd3, 6'd12};
+    write(12'h010, data);
+    read(12'h010, rdata);
+    if (rdata !== 32'h0210_110C) fail($sformatf("FRAMER with zero counts read %h", rdata));
+    if (cfg_fail_limit !== 4'd0 || cfg_lock_count !== 4'd1 || cfg_unlock_count !== 4'd1
+        || cfg_fail_dist !== 7'd33)
+      fail("zero counts on the cfg outputs");
+    write(12'h010, 32'h0104_5308);
     idle();
   endtask
 
@@ -678,6 +711,7 @@ module tb_regs;
 
     test_reset_values();
     test_masks();
+    test_framer_fields();
     test_errors();
     test_back_to_back();
     test_w1c();
