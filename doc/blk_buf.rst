@@ -308,6 +308,40 @@ The bound checker ``imt_sched_checker`` carries the schedule relations.
    * - Every group access touches each tile once
      - a_rd_skew, a_rd_row, a_wr_skew, a_wr_row
 
+The bound checker ``imt_blk_buf_checker`` carries the block buffer's own
+relations. It is bound to every instance of ``imt_blk_buf``, so it runs in the
+blk_buf and iter_ctl unit tests and in every top-level test. It reads the
+bank enables of bank 0 of each context, which every bank of that context
+shares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Relation
+     - Assertions
+   * - The load writes one half tile of one context, the one it read
+     - a_ld_sel_onehot, a_ld_sel_target
+   * - A lane write reaches one context, with the fields its pass writes
+     - a_lane_wr_onehot, a_lane_wr_pass
+   * - The readout returns the context and pair requested
+     - a_ro_sel
+   * - A load write reaches only row groups that its context had freed in
+       the cycle the row-word was read
+     - a_ld_rows_free0, a_ld_rows_free1
+   * - Reception writes win the input-buffer port and are never held back,
+       the load reads only in the other cycles, and the port is idle
+       otherwise
+     - a_ibuf_one_request, a_ibuf_write_wins, a_ibuf_load_read, a_ibuf_idle
+   * - An output slot is read or written by one port at a time
+     - a_obuf_sel_onehot
+   * - An output slot is rewritten only after its block has streamed out,
+       and no word is read that was not written since its last read
+     - a_obuf_reuse_stream, a_obuf_reuse_word, a_obuf_read_written
+
+The rows that a departing block still reads are known to the block buffer
+only through the free counts. The schedule checker's ``a_load_rows`` checks
+the pass reads themselves at the top level.
+
 Unit tests
 ----------
 

@@ -7,4 +7,6 @@ rtl/imt_blk_asm.v
 rtl/imt_blk_ibuf.v
 rtl/imt_blk_work.v
 rtl/imt_blk_buf.v
+dv/checkers/imt_chk_pkg.sv
+dv/checkers/imt_blk_buf_checker.sv
 dv/units/blk_buf/tb_blk_buf.sv
