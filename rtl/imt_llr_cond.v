@@ -1,35 +1,35 @@
 // LLR conditioner
 
 module imt_llr_cond (
-  input  wire         clk,
-  input  wire         rst_n,
-  input  wire         frm_valid,
-  input  wire [799:0] frm_llr,
-  input  wire [7:0]   frm_erase,
-  input  wire         frm_sob,
-  input  wire [7:0]   frm_sob_lane,
-  input  wire         frm_eob,
-  input  wire [7:0]   frm_eob_lane,
-  input  wire         frm_lock_lost,
-  input  wire         frm_marker_miss,
-  input  wire [2:0]   frm_epoch,
-  input  wire [4:0]   cfg_gain,
-  input  wire [3:0]   cfg_floor,
-  input  wire [14:0]  cfg_erase_limit,
-  input  wire [159:0] cfg_mean_table,
-  output reg          cnd_valid,
-  output reg  [159:0] cnd_c_sign,
-  output reg  [639:0] cnd_c_mag,
-  output reg          cnd_sob,
-  output reg  [7:0]   cnd_sob_lane,
-  output reg          cnd_eob,
-  output reg  [7:0]   cnd_eob_lane,
-  output reg          cnd_blk_low_conf,
-  output reg  [4:0]   cnd_blk_clip,
-  output reg  [4:0]   cnd_blk_scale,
-  output reg          cnd_blk_lock_lost,
-  output reg          cnd_blk_marker_miss,
-  output reg  [2:0]   cnd_blk_epoch
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         frm_valid,
+    input  wire [799:0] frm_llr,
+    input  wire [  7:0] frm_erase,
+    input  wire         frm_sob,
+    input  wire [  7:0] frm_sob_lane,
+    input  wire         frm_eob,
+    input  wire [  7:0] frm_eob_lane,
+    input  wire         frm_lock_lost,
+    input  wire         frm_marker_miss,
+    input  wire [  2:0] frm_epoch,
+    input  wire [  4:0] cfg_gain,
+    input  wire [  3:0] cfg_floor,
+    input  wire [ 14:0] cfg_erase_limit,
+    input  wire [159:0] cfg_mean_table,
+    output reg          cnd_valid,
+    output reg  [159:0] cnd_c_sign,
+    output reg  [639:0] cnd_c_mag,
+    output reg          cnd_sob,
+    output reg  [  7:0] cnd_sob_lane,
+    output reg          cnd_eob,
+    output reg  [  7:0] cnd_eob_lane,
+    output reg          cnd_blk_low_conf,
+    output reg  [  4:0] cnd_blk_clip,
+    output reg  [  4:0] cnd_blk_scale,
+    output reg          cnd_blk_lock_lost,
+    output reg          cnd_blk_marker_miss,
+    output reg  [  2:0] cnd_blk_epoch
 );
 
   `include "imt_params.vh"
@@ -50,25 +50,25 @@ module imt_llr_cond (
   localparam [IMT_MEAN_W-1:0] FIRST_ENTRY = 4'd15;
   localparam [PROD_W-ROUND_SHIFT-1:0] ROUNDED_MAX = 6'd15;
 
-  integer lane;
-  integer group;
+  integer                          lane;
+  integer                          group;
 
   // Requantize each lane with the gain of the block it belongs to
-  reg  [IMT_PARAM_W-1:0]         cnd_gain_q;
-  reg  [IMT_PARAM_W-1:0]         lane_gain;
-  reg  [IMT_LLR_W-1:0]           raw;
-  reg  [IMT_CMAG_W-1:0]          raw_mag;
+  reg     [       IMT_PARAM_W-1:0] cnd_gain_q;
+  reg     [       IMT_PARAM_W-1:0] lane_gain;
+  reg     [         IMT_LLR_W-1:0] raw;
+  reg     [        IMT_CMAG_W-1:0] raw_mag;
   // The rounding shift drops the low product bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [PROD_W-1:0]              product;
+  reg     [            PROD_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [PROD_W-ROUND_SHIFT-1:0]  rounded;
-  reg  [LANES*IMT_CMAG_W-1:0]    cnd_mag_c1_d;
-  reg  [LANES-1:0]               cnd_sign_c1_d;
+  reg     [PROD_W-ROUND_SHIFT-1:0] rounded;
+  reg     [  LANES*IMT_CMAG_W-1:0] cnd_mag_c1_d;
+  reg     [             LANES-1:0] cnd_sign_c1_d;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      raw = frm_llr[lane*IMT_LLR_W +: IMT_LLR_W];
+      raw = frm_llr[lane*IMT_LLR_W+:IMT_LLR_W];
       if (!raw[IMT_LLR_W-1]) begin
         raw_mag = raw[IMT_CMAG_W-1:0];
       end else if (raw[IMT_CMAG_W-1:0] == {IMT_CMAG_W{1'b0}}) begin
@@ -77,39 +77,39 @@ module imt_llr_cond (
         raw_mag = ~raw[IMT_CMAG_W-1:0] + 1'b1;
       end
       lane_gain = (frm_sob && lane >= frm_sob_lane) ? cfg_gain : cnd_gain_q;
-      product   = raw_mag * lane_gain + ROUND_HALF;
-      rounded   = product[PROD_W-1:ROUND_SHIFT];
+      product = raw_mag * lane_gain + ROUND_HALF;
+      rounded = product[PROD_W-1:ROUND_SHIFT];
       cnd_sign_c1_d[lane] = raw[IMT_LLR_W-1];
       if (frm_erase[lane/SPAN]) begin
-        cnd_mag_c1_d[lane*IMT_CMAG_W +: IMT_CMAG_W] = {IMT_CMAG_W{1'b0}};
+        cnd_mag_c1_d[lane*IMT_CMAG_W+:IMT_CMAG_W] = {IMT_CMAG_W{1'b0}};
       end else if (rounded > ROUNDED_MAX) begin
-        cnd_mag_c1_d[lane*IMT_CMAG_W +: IMT_CMAG_W] = IMT_CMAG_MAX[IMT_CMAG_W-1:0];
+        cnd_mag_c1_d[lane*IMT_CMAG_W+:IMT_CMAG_W] = IMT_CMAG_MAX[IMT_CMAG_W-1:0];
       end else begin
-        cnd_mag_c1_d[lane*IMT_CMAG_W +: IMT_CMAG_W] = rounded[IMT_CMAG_W-1:0];
+        cnd_mag_c1_d[lane*IMT_CMAG_W+:IMT_CMAG_W] = rounded[IMT_CMAG_W-1:0];
       end
     end
   end
 
   // Stage one
-  reg  [LANES*IMT_CMAG_W-1:0]    cnd_mag_c1;
-  reg  [LANES-1:0]               cnd_sign_c1;
-  reg  [GROUPS-1:0]              cnd_erase_c1;
-  reg                            cnd_valid_c1;
-  reg                            cnd_sob_c1;
-  reg  [LANE_W-1:0]              cnd_sob_lane_c1;
-  reg                            cnd_eob_c1;
-  reg  [LANE_W-1:0]              cnd_eob_lane_c1;
-  reg                            cnd_lost_c1;
-  reg                            cnd_miss_c1;
-  reg  [IMT_EPOCH_W-1:0]         cnd_epoch_c1;
+  reg [LANES*IMT_CMAG_W-1:0] cnd_mag_c1;
+  reg [           LANES-1:0] cnd_sign_c1;
+  reg [          GROUPS-1:0] cnd_erase_c1;
+  reg                        cnd_valid_c1;
+  reg                        cnd_sob_c1;
+  reg [          LANE_W-1:0] cnd_sob_lane_c1;
+  reg                        cnd_eob_c1;
+  reg [          LANE_W-1:0] cnd_eob_lane_c1;
+  reg                        cnd_lost_c1;
+  reg                        cnd_miss_c1;
+  reg [     IMT_EPOCH_W-1:0] cnd_epoch_c1;
 
   // Settings sampled in the block-start cycle
-  reg  [IMT_MEAN_W-1:0]          cnd_floor_next;
-  reg  [IMT_ERASED_CNT_W-1:0]    cnd_limit_next;
-  reg  [TABLE_W-1:0]             cnd_table_next;
-  reg  [IMT_MEAN_W-1:0]          cnd_floor_q;
-  reg  [IMT_ERASED_CNT_W-1:0]    cnd_limit_q;
-  reg  [TABLE_W-1:0]             cnd_table_q;
+  reg [      IMT_MEAN_W-1:0] cnd_floor_next;
+  reg [IMT_ERASED_CNT_W-1:0] cnd_limit_next;
+  reg [         TABLE_W-1:0] cnd_table_next;
+  reg [      IMT_MEAN_W-1:0] cnd_floor_q;
+  reg [IMT_ERASED_CNT_W-1:0] cnd_limit_q;
+  reg [         TABLE_W-1:0] cnd_table_q;
 
   always @(posedge clk) begin
     cnd_mag_c1   <= cnd_mag_c1_d;
@@ -150,13 +150,13 @@ module imt_llr_cond (
   end
 
   // Split each word between the block ending and the block starting in it
-  reg                            cnd_open_q;
-  reg                            open_next;
-  reg                            end_cut;
-  reg  [LANES-1:0]               cnd_end_mask_d;
-  reg  [LANES-1:0]               cnd_start_mask_d;
-  reg  [LANES-1:0]               cnd_end_mask_c1;
-  reg  [LANES-1:0]               cnd_start_mask_c1;
+  reg             cnd_open_q;
+  reg             open_next;
+  reg             end_cut;
+  reg [LANES-1:0] cnd_end_mask_d;
+  reg [LANES-1:0] cnd_start_mask_d;
+  reg [LANES-1:0] cnd_end_mask_c1;
+  reg [LANES-1:0] cnd_start_mask_c1;
 
   always @(*) begin
     open_next = cnd_open_q;
@@ -185,7 +185,7 @@ module imt_llr_cond (
   // Add the 20 lanes of a group in a balanced tree
   function [GROUP_SUM_W-1:0] tree_sum;
     input [SPAN*GROUP_SUM_W-1:0] terms;
-    reg   [SPAN*GROUP_SUM_W-1:0] level;
+    reg [SPAN*GROUP_SUM_W-1:0] level;
     integer count;
     integer pair;
     begin
@@ -196,64 +196,68 @@ module imt_llr_cond (
             level[pair*GROUP_SUM_W +: GROUP_SUM_W] = level[2*pair*GROUP_SUM_W +: GROUP_SUM_W]
                 + level[(2*pair+1)*GROUP_SUM_W +: GROUP_SUM_W];
           end else begin
-            level[pair*GROUP_SUM_W +: GROUP_SUM_W] = level[2*pair*GROUP_SUM_W +: GROUP_SUM_W];
+            level[pair*GROUP_SUM_W+:GROUP_SUM_W] = level[2*pair*GROUP_SUM_W+:GROUP_SUM_W];
           end
         end
       end
-      tree_sum = level[0 +: GROUP_SUM_W];
+      tree_sum = level[0+:GROUP_SUM_W];
     end
   endfunction
 
-  reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_end_d;
-  reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_start_d;
-  reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_end_d;
-  reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_start_d;
-  reg  [SPAN*GROUP_SUM_W-1:0]    terms_end;
-  reg  [SPAN*GROUP_SUM_W-1:0]    terms_start;
-  reg  [SPAN*GROUP_SUM_W-1:0]    lanes_end;
-  reg  [SPAN*GROUP_SUM_W-1:0]    lanes_start;
+  reg     [GROUPS*GROUP_SUM_W-1:0] cnd_sum_end_d;
+  reg     [GROUPS*GROUP_SUM_W-1:0] cnd_sum_start_d;
+  reg     [GROUPS*GROUP_CNT_W-1:0] cnd_cnt_end_d;
+  reg     [GROUPS*GROUP_CNT_W-1:0] cnd_cnt_start_d;
+  reg     [  SPAN*GROUP_SUM_W-1:0] terms_end;
+  reg     [  SPAN*GROUP_SUM_W-1:0] terms_start;
+  reg     [  SPAN*GROUP_SUM_W-1:0] lanes_end;
+  reg     [  SPAN*GROUP_SUM_W-1:0] lanes_start;
   // Group counts never pass 20, so the upper bits of their trees are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [GROUP_SUM_W-1:0]         group_cnt_end;
-  reg  [GROUP_SUM_W-1:0]         group_cnt_start;
+  reg     [       GROUP_SUM_W-1:0] group_cnt_end;
+  reg     [       GROUP_SUM_W-1:0] group_cnt_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [IMT_CMAG_W-1:0]          mag;
-  integer                        member;
+  reg     [        IMT_CMAG_W-1:0] mag;
+  integer                          member;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       for (member = 0; member < SPAN; member = member + 1) begin
         lane = group * SPAN + member;
-        mag  = cnd_mag_c1[lane*IMT_CMAG_W +: IMT_CMAG_W];
-        terms_end[member*GROUP_SUM_W +: GROUP_SUM_W]   = {5'd0, mag & {IMT_CMAG_W{cnd_end_mask_c1[lane]}}};
-        terms_start[member*GROUP_SUM_W +: GROUP_SUM_W] = {5'd0, mag & {IMT_CMAG_W{cnd_start_mask_c1[lane]}}};
-        lanes_end[member*GROUP_SUM_W +: GROUP_SUM_W]   = {8'd0, cnd_end_mask_c1[lane]};
-        lanes_start[member*GROUP_SUM_W +: GROUP_SUM_W] = {8'd0, cnd_start_mask_c1[lane]};
+        mag = cnd_mag_c1[lane*IMT_CMAG_W+:IMT_CMAG_W];
+        terms_end[member*GROUP_SUM_W+:GROUP_SUM_W] = {
+          5'd0, mag & {IMT_CMAG_W{cnd_end_mask_c1[lane]}}
+        };
+        terms_start[member*GROUP_SUM_W+:GROUP_SUM_W] = {
+          5'd0, mag & {IMT_CMAG_W{cnd_start_mask_c1[lane]}}
+        };
+        lanes_end[member*GROUP_SUM_W+:GROUP_SUM_W] = {8'd0, cnd_end_mask_c1[lane]};
+        lanes_start[member*GROUP_SUM_W+:GROUP_SUM_W] = {8'd0, cnd_start_mask_c1[lane]};
       end
-      group_cnt_end   = cnd_erase_c1[group] ? tree_sum(lanes_end) : {GROUP_SUM_W{1'b0}};
+      group_cnt_end = cnd_erase_c1[group] ? tree_sum(lanes_end) : {GROUP_SUM_W{1'b0}};
       group_cnt_start = cnd_erase_c1[group] ? tree_sum(lanes_start) : {GROUP_SUM_W{1'b0}};
-      cnd_sum_end_d[group*GROUP_SUM_W +: GROUP_SUM_W]   = tree_sum(terms_end);
-      cnd_sum_start_d[group*GROUP_SUM_W +: GROUP_SUM_W] = tree_sum(terms_start);
-      cnd_cnt_end_d[group*GROUP_CNT_W +: GROUP_CNT_W]   = group_cnt_end[GROUP_CNT_W-1:0];
-      cnd_cnt_start_d[group*GROUP_CNT_W +: GROUP_CNT_W] = group_cnt_start[GROUP_CNT_W-1:0];
+      cnd_sum_end_d[group*GROUP_SUM_W+:GROUP_SUM_W] = tree_sum(terms_end);
+      cnd_sum_start_d[group*GROUP_SUM_W+:GROUP_SUM_W] = tree_sum(terms_start);
+      cnd_cnt_end_d[group*GROUP_CNT_W+:GROUP_CNT_W] = group_cnt_end[GROUP_CNT_W-1:0];
+      cnd_cnt_start_d[group*GROUP_CNT_W+:GROUP_CNT_W] = group_cnt_start[GROUP_CNT_W-1:0];
     end
   end
 
   // Stage two
-  reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_end_c2;
-  reg  [GROUPS*GROUP_SUM_W-1:0]  cnd_sum_start_c2;
-  reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_end_c2;
-  reg  [GROUPS*GROUP_CNT_W-1:0]  cnd_cnt_start_c2;
-  reg  [LANES*IMT_CMAG_W-1:0]    cnd_mag_c2;
-  reg  [LANES-1:0]               cnd_sign_c2;
-  reg                            cnd_valid_c2;
-  reg                            cnd_sob_c2;
-  reg  [LANE_W-1:0]              cnd_sob_lane_c2;
-  reg                            cnd_eob_c2;
-  reg  [LANE_W-1:0]              cnd_eob_lane_c2;
-  reg                            cnd_lost_c2;
-  reg                            cnd_miss_c2;
-  reg  [IMT_EPOCH_W-1:0]         cnd_epoch_c2;
+  reg [GROUPS*GROUP_SUM_W-1:0] cnd_sum_end_c2;
+  reg [GROUPS*GROUP_SUM_W-1:0] cnd_sum_start_c2;
+  reg [GROUPS*GROUP_CNT_W-1:0] cnd_cnt_end_c2;
+  reg [GROUPS*GROUP_CNT_W-1:0] cnd_cnt_start_c2;
+  reg [  LANES*IMT_CMAG_W-1:0] cnd_mag_c2;
+  reg [             LANES-1:0] cnd_sign_c2;
+  reg                          cnd_valid_c2;
+  reg                          cnd_sob_c2;
+  reg [            LANE_W-1:0] cnd_sob_lane_c2;
+  reg                          cnd_eob_c2;
+  reg [            LANE_W-1:0] cnd_eob_lane_c2;
+  reg                          cnd_lost_c2;
+  reg                          cnd_miss_c2;
+  reg [       IMT_EPOCH_W-1:0] cnd_epoch_c2;
 
   always @(posedge clk) begin
     cnd_sum_end_c2   <= cnd_sum_end_d;
@@ -293,10 +297,10 @@ module imt_llr_cond (
   end
 
   // Add the group sums of the word
-  reg  [WORD_SUM_W-1:0]          word_sum_end;
-  reg  [WORD_SUM_W-1:0]          word_sum_start;
-  reg  [WORD_CNT_W-1:0]          word_cnt_end;
-  reg  [WORD_CNT_W-1:0]          word_cnt_start;
+  reg [WORD_SUM_W-1:0] word_sum_end;
+  reg [WORD_SUM_W-1:0] word_sum_start;
+  reg [WORD_CNT_W-1:0] word_cnt_end;
+  reg [WORD_CNT_W-1:0] word_cnt_start;
 
   always @(*) begin
     word_sum_end   = {WORD_SUM_W{1'b0}};
@@ -304,21 +308,21 @@ module imt_llr_cond (
     word_cnt_end   = {WORD_CNT_W{1'b0}};
     word_cnt_start = {WORD_CNT_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
-      word_sum_end   = word_sum_end + {3'd0, cnd_sum_end_c2[group*GROUP_SUM_W +: GROUP_SUM_W]};
-      word_sum_start = word_sum_start + {3'd0, cnd_sum_start_c2[group*GROUP_SUM_W +: GROUP_SUM_W]};
-      word_cnt_end   = word_cnt_end + {3'd0, cnd_cnt_end_c2[group*GROUP_CNT_W +: GROUP_CNT_W]};
-      word_cnt_start = word_cnt_start + {3'd0, cnd_cnt_start_c2[group*GROUP_CNT_W +: GROUP_CNT_W]};
+      word_sum_end   = word_sum_end + {3'd0, cnd_sum_end_c2[group*GROUP_SUM_W+:GROUP_SUM_W]};
+      word_sum_start = word_sum_start + {3'd0, cnd_sum_start_c2[group*GROUP_SUM_W+:GROUP_SUM_W]};
+      word_cnt_end   = word_cnt_end + {3'd0, cnd_cnt_end_c2[group*GROUP_CNT_W+:GROUP_CNT_W]};
+      word_cnt_start = word_cnt_start + {3'd0, cnd_cnt_start_c2[group*GROUP_CNT_W+:GROUP_CNT_W]};
     end
   end
 
   // Block totals, mean and table entry
-  reg  [IMT_MAG_SUM_W-1:0]       cnd_sum_q;
-  reg  [IMT_ERASED_CNT_W-1:0]    cnd_erased_q;
-  reg  [IMT_MEAN_W-1:0]          cnd_prev_mean_q;
-  reg  [IMT_MAG_SUM_W-1:0]       block_sum;
-  reg  [IMT_ERASED_CNT_W-1:0]    block_erased;
-  wire [IMT_MEAN_W-1:0]          block_mean = block_sum[IMT_MAG_SUM_W-1:IMT_BLOCK_POS_W];
-  wire [2*IMT_PARAM_W-1:0]       entry = cnd_table_q[cnd_prev_mean_q*2*IMT_PARAM_W +: 2*IMT_PARAM_W];
+  reg  [   IMT_MAG_SUM_W-1:0] cnd_sum_q;
+  reg  [IMT_ERASED_CNT_W-1:0] cnd_erased_q;
+  reg  [      IMT_MEAN_W-1:0] cnd_prev_mean_q;
+  reg  [   IMT_MAG_SUM_W-1:0] block_sum;
+  reg  [IMT_ERASED_CNT_W-1:0] block_erased;
+  wire [      IMT_MEAN_W-1:0] block_mean = block_sum[IMT_MAG_SUM_W-1:IMT_BLOCK_POS_W];
+  wire [   2*IMT_PARAM_W-1:0] entry = cnd_table_q[cnd_prev_mean_q*2*IMT_PARAM_W+:2*IMT_PARAM_W];
 
   always @(*) begin
     block_sum    = cnd_sum_q + {{IMT_MAG_SUM_W-WORD_SUM_W{1'b0}}, word_sum_end};

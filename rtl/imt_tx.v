@@ -52,26 +52,26 @@ module imt_tx (
   localparam integer GB_64 = 2;
   localparam integer GB_32 = 3;
 
-  integer              e;
+  integer                   e;
 
   // Operation sequence: 90 word slots, then 4 parity pairs
-  reg                  tx_issue_q;
-  reg                  tx_word_op_q;
-  reg     [       6:0] tx_slot_q;
-  reg     [       1:0] tx_pair_q;
-  reg     [       2:0] tx_phase_q;
-  reg     [       6:0] tx_row_q;
-  reg     [       3:0] tx_credit_q;
-  reg     [       1:0] tx_step_q;
-  reg     [WORD_W-1:0] tx_hold_q;
+  reg                       tx_issue_q;
+  reg                       tx_word_op_q;
+  reg     [            6:0] tx_slot_q;
+  reg     [            1:0] tx_pair_q;
+  reg     [            2:0] tx_phase_q;
+  reg     [            6:0] tx_row_q;
+  reg     [            3:0] tx_credit_q;
+  reg     [            1:0] tx_step_q;
+  reg     [     WORD_W-1:0] tx_hold_q;
   reg     [IMT_ALIGN_W-1:0] tx_hold_align_q;
 
-  wire                 tx_issue_word;
-  wire                 tx_issue_pair;
-  wire                 tx_slot_first;
-  wire                 tx_slot_last;
-  wire                 tx_in_step;
-  wire                 tx_holding;
+  wire                      tx_issue_word;
+  wire                      tx_issue_pair;
+  wire                      tx_slot_first;
+  wire                      tx_slot_last;
+  wire                      tx_in_step;
+  wire                      tx_holding;
 
   assign tx_issue_word = rst_n & tx_issue_q & tx_word_op_q;
   assign tx_issue_pair = rst_n & tx_issue_q & ~tx_word_op_q;
@@ -236,7 +236,9 @@ module imt_tx (
   // pair or nothing, never a word, so the two writes cannot meet.
   always @(posedge clk) begin
     if (tx_issue_word && tx_slot_first) begin
-      tx_partial_q <= {{(PARTIAL_W - IMT_ALIGN_W) {1'b0}}, tx_sel_held ? tx_hold_align_q : cfg_align};
+      tx_partial_q <= {
+        {(PARTIAL_W - IMT_ALIGN_W) {1'b0}}, tx_sel_held ? tx_hold_align_q : cfg_align
+      };
     end else if (tx_data_s1) begin
       tx_partial_q <= tx_partial_next;
     end
