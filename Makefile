@@ -13,6 +13,8 @@ PYTHON ?= python3
 LINT_TOPS := imt_top imt_siso_lane imt_blk_bank
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
                  +incdir+rtl/include rtl/imt_lint.vlt
+FORMAT_FILES := $(sort $(wildcard rtl/*.v rtl/lib/*.v rtl/macros/*.v))
+VERIBLE_FORMAT ?= verible-verilog-format
 
 .PHONY: all ci lint test pycheck elab mutants synth pnr coverage formal accuracy clean
 
@@ -20,13 +22,30 @@ all: lint test elab
 
 ci: lint test pycheck elab formal mutants
 
+# The format check runs first and reports every file that differs from the formatter's
+# output, and the target fails on any of them after the linters have run.
 lint:
+	@mkdir -p $(BUILD_DIR)/lint
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@echo "lint: format of $(words $(FORMAT_FILES)) RTL files against $(VERIBLE_FORMAT)"
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  if ! $(VERIBLE_FORMAT) $$file > $(BUILD_DIR)/lint/format.v; then \
+	    echo "lint: $$file not formatted, the formatter failed"; status=1; \
+	  elif ! cmp -s $$file $(BUILD_DIR)/lint/format.v; then \
+	    echo "lint: $$file differs from the formatter's output"; status=1; \
+	  fi; \
+	done; \
+	echo $$status > $(BUILD_DIR)/lint/format.status
 	@echo "lint: verilator and slang on each shipped build"
 	@for top in $(LINT_TOPS); do \
 	  echo "lint: $$top"; \
 	  $(VERILATOR_LINT) -f rtl/imt_top.f --top-module $$top || exit 1; \
 	  slang -q -f rtl/imt_top.f --top $$top || exit 1; \
 	done
+	@if [ "$$(cat $(BUILD_DIR)/lint/format.status)" != 0 ]; then \
+	  echo "lint: FAILED, files above differ from the formatter"; exit 1; \
+	fi
 	@echo "lint: clean"
 
 test:
