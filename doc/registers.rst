@@ -119,7 +119,7 @@ directed cases below with random events in between.
      - All-ones and random writes to every RW register, zero counts, byte
        address bits ignored
    * - FRAMER fields
-     - FAIL_DIST at 0, 1, 16, 63, 64 and 127 with its neighbours written at
+     - FAIL_DIST at 0, 1, 4, 5, 16, 63, 64 and 127 with its neighbours written at
        random, FAIL_LIMIT at 0, and LOCK_COUNT and UNLOCK_COUNT at 0, each
        read back and seen on ``cfg_fail_dist`` and the other ``cfg_*``
        outputs

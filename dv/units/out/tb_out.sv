@@ -443,8 +443,13 @@ module tb_out;
   int seq_count;
 
   // Quality cases as FAIL_DIST, distance, marker miss and uncorrectable
-  localparam int QUALITY_CASES = 17;
+  localparam int QUALITY_CASES = 22;
   int quality_cases[QUALITY_CASES][4] = '{
+      '{4, 0, 0, 0},
+      '{4, 1, 0, 0},
+      '{4, 4, 0, 0},
+      '{4, 5, 0, 0},
+      '{4, 64, 0, 0},
       '{16, 0, 0, 0},
       '{16, 1, 0, 0},
       '{16, 16, 0, 0},
@@ -474,7 +479,7 @@ module tb_out;
     blk.passes = 3'($urandom_range(6, 3));
     blk.epoch = 3'($urandom);
     blk.align = ALIGN_WORD;
-    blk.fail_dist = 7'd16;
+    blk.fail_dist = 7'd4;
     blk.start_cycle = start_cycle;
     blk.release_cycle = start_cycle + delay;
     seq_count++;

@@ -48,8 +48,8 @@ module tb_regs;
       W_CTRL: return 32'h1;
       W_ALIGN_LO: return 32'h6C47_F902;
       W_ALIGN_HI: return 32'hB5D3_8A1E;
-      W_FRAMER: return {5'd0, 7'd16, 4'd4, 4'd5, 4'd3, 2'd0, 6'd8};
-      W_COND: return {1'b0, 15'd2048, 4'd0, 4'd1, 3'd0, 5'd8};
+      W_FRAMER: return {5'd0, 7'd4, 4'd4, 4'd5, 4'd3, 2'd0, 6'd8};
+      W_COND: return {1'b0, 15'd280, 4'd0, 4'd1, 3'd0, 5'd8};
       default: ;
     endcase
     if (word >= W_MEAN && word < W_MEAN + 16) begin
@@ -451,8 +451,8 @@ module tb_regs;
     read(12'h000, rdata);
     if (rdata != 32'h494D_5401) fail("ID value");
     read(12'h010, rdata);
-    if (rdata != 32'h0104_5308) fail($sformatf("FRAMER reset value %h", rdata));
-    if (cfg_fail_dist !== 7'd16) fail($sformatf("cfg_fail_dist after reset %0d", cfg_fail_dist));
+    if (rdata != 32'h0044_5308) fail($sformatf("FRAMER reset value %h", rdata));
+    if (cfg_fail_dist !== 7'd4) fail($sformatf("cfg_fail_dist after reset %0d", cfg_fail_dist));
     idle();
   endtask
 
@@ -478,7 +478,7 @@ module tb_regs;
 
   // FAIL_DIST over its range with random neighbours, then the stored-as rules of the counts
   task automatic test_framer_fields();
-    bit [6:0] distances[] = '{7'd0, 7'd1, 7'd16, 7'd63, 7'd64, 7'd127};
+    bit [6:0] distances[] = '{7'd0, 7'd1, 7'd4, 7'd5, 7'd16, 7'd63, 7'd64, 7'd127};
     bit [31:0] data;
     $display("cycle %0d: FRAMER fields", cyc);
     foreach (distances[i]) begin
@@ -501,7 +501,7 @@ module tb_regs;
     if (cfg_fail_limit !== 4'd0 || cfg_lock_count !== 4'd1 || cfg_unlock_count !== 4'd1
         || cfg_fail_dist !== 7'd33)
       fail("zero counts on the cfg outputs");
-    write(12'h010, 32'h0104_5308);
+    write(12'h010, 32'h0044_5308);
     idle();
   endtask
 
