@@ -229,6 +229,7 @@ class imt_block_result;
   bit            syndromes_zero;
   int            corrected;
   bit            align_match;
+  int            align_distance;
   bit [14335:0]  payload;
   int            passes;
 
@@ -350,8 +351,9 @@ class imt_block_model;
     res.corrected = 0;
     for (int r = 0; r < 128; r++)
       for (int c = 0; c < 128; c++) if (dec[r][c] != h[r][c]) res.corrected++;
-    res.align_match = 1;
-    for (int k = 0; k < 64; k++) if (dec[0][k] != align_word[k]) res.align_match = 0;
+    res.align_distance = 0;
+    for (int k = 0; k < 64; k++) if (dec[0][k] != align_word[k]) res.align_distance++;
+    res.align_match = res.align_distance == 0;
     for (int i = 0; i < 14336; i++) res.payload[i] = dec[(64+i)/120][(64+i)%120];
     return res;
   endfunction

@@ -19,6 +19,7 @@ class imt_rx_settings;
   bit [14:0] erase_limit;
   bit        early;
   bit [63:0] align;
+  bit [6:0]  fail_dist;
   bit [4:0]  clip [16];
   bit [4:0]  scale [16];
   bit [4:0]  alpha [5];
@@ -60,6 +61,7 @@ class imt_rx_block;
   bit              low_confidence;
   bit              uncorrectable;
   bit              clean;
+  int              align_distance;
   int              passes;
   int              corrected;
   bit [31:0]       status;
@@ -90,6 +92,7 @@ class imt_rx_model;
   // Framer
   int                  state;
   int                  candidate;
+  int                  hunt_floor;
   int                  match_count;
   int                  miss_count;
   int                  marker_pos;
@@ -97,6 +100,7 @@ class imt_rx_model;
   int                  last_end;
   int                  epoch;
   int                  fail_count;
+  int                  drop_words;
   imt_framer_settings  locked;
 
   // Blocks
@@ -132,6 +136,7 @@ class imt_rx_model;
     words_in = 0;
     state = HUNT;
     candidate = -1;
+    hunt_floor = -1;
     match_count = 0;
     miss_count = 0;
     last_end = -1;
@@ -203,9 +208,17 @@ class imt_rx_model;
     while (releases.size() > 0 && releases[0].release_cycle < cycle) begin
       imt_rx_block b;
       b = releases.pop_front();
+      if ($test$plusargs("verbose"))
+        $display("model: release %0d start %0d epoch %0d/%0d state %0d distance %0d fail_dist %0d miss %0d", b.seq, b.start,
+                 b.epoch, epoch, state, b.align_distance, b.settings.fail_dist, b.marker_miss);
       if (state == LOCKED && b.epoch == epoch) begin
-        if ((b.uncorrectable || b.status[IMT_ST_ALIGN_ERR]) && !b.marker_miss) fail_count++;
-        else fail_count = 0;
+        if (!b.marker_miss && b.align_distance > b.settings.fail_dist) begin
+          fail_count++;
+          imt_cover::hit("quality_count");
+        end else begin
+          fail_count = 0;
+          if (!b.marker_miss && b.align_distance > 0) imt_cover::hit("quality_within_dist");
+        end
         if (locked.fail_limit != 0 && fail_count >= locked.fail_limit) quality_drop(b.release_cycle);
       end
     end
@@ -221,6 +234,7 @@ class imt_rx_model;
     s.erase_limit = regs.erase_limit;
     s.early = regs.ctrl[0];
     s.align = regs.align;
+    s.fail_dist = regs.fail_dist;
     s.clip = regs.mean_clip;
     s.scale = regs.mean_scale;
     s.alpha = regs.alpha;
@@ -238,6 +252,7 @@ class imt_rx_model;
       if (state == VERIFY) imt_cover::hit("framer_write_drops_candidate");
       state = HUNT;
       candidate = -1;
+      hunt_floor = -1;
     end
   endfunction
 
@@ -305,12 +320,16 @@ class imt_rx_model;
     int from;
     int last;
     imt_cover::hit("quality_drop");
+    drop_words = words_in;
     from = next_start - 16384;
     foreach (filling[i]) begin
       filling[i].lock_lost = 1;
       from = filling[i].start;
     end
     lose_lock(r + 2);
+
+    // Hunt only above the start of that block, in history first
+    hunt_floor = from;
     last = 160 * words_in - 64;
     for (int p = from + 1; p <= last; p++)
       if (marker_match(p, locked.align, locked.threshold)) begin
@@ -355,7 +374,7 @@ class imt_rx_model;
     while (p <= high) begin
       case (state)
         HUNT: begin
-          if (marker_match(p, regs.align, regs.threshold)) begin
+          if (p > hunt_floor && marker_match(p, regs.align, regs.threshold)) begin
             if (regs.lock_count <= 1) lock(p, cycle, 0);
             else begin
               state = VERIFY;
@@ -461,6 +480,7 @@ class imt_rx_model;
       result = decoder.result(b.settings.align, b.passes);
       b.uncorrectable = !result.syndromes_zero;
       b.corrected = result.corrected;
+      b.align_distance = result.align_distance;
       b.payload = result.payload;
       b.clean = result.clean(b.lock_lost, b.low_confidence);
       make_status(b, !result.align_match);
@@ -503,6 +523,7 @@ class imt_rx_model;
     b.passes = b.settings.early ? 3 : 6;
     b.uncorrectable = 0;
     b.corrected = 0;
+    b.align_distance = $countones(field ^ b.settings.align);
     b.clean = !b.lock_lost && !b.low_confidence && field == b.settings.align;
     make_status(b, field != b.settings.align);
   endfunction
