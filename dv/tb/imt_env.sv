@@ -48,6 +48,8 @@ class imt_env;
   int                first_max;
   int                tx_blocks_seen;
   bit                lock_history [4];
+  int                lock_rises;
+  int                lock_falls;
 
   // Payload bit errors against the transmitted blocks
   bit                measure_ber;
@@ -222,6 +224,8 @@ class imt_env;
     expected = rx.expected_lock(cycle);
     for (int i = 3; i > 0; i--) lock_history[i] = lock_history[i-1];
     lock_history[0] = vif.mon.rx_lock;
+    if (lock_history[0] && !lock_history[1]) lock_rises++;
+    if (!lock_history[0] && lock_history[1]) lock_falls++;
     if (!domain_running[1] && vif.mon.rx_lock) fail($sformatf("cycle %0d: rx_lock high in receive reset", cycle));
     if (expected >= 0 && vif.mon.rx_lock != expected)
       fail($sformatf("cycle %0d: rx_lock %0d, expected %0d", cycle, vif.mon.rx_lock, expected));

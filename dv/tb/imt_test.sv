@@ -43,6 +43,11 @@ class imt_test;
       "top_corners": corners();
       "top_review":  review();
       "top_review2": review2();
+      "top_zero_rows": zero_rows();
+      "top_zero_weak": zero_weak();
+      "top_fail_dist": fail_dist_run();
+      "top_fail_off":  fail_off_run();
+      "top_relock":    relock_run();
       "top_resets":  resets();
       "top_regs":    regs_test();
       "top_long":    long_run();
@@ -113,8 +118,9 @@ class imt_test;
     env.apb.write(address, data);
   endtask
 
-  function bit [31:0] framer_value(int threshold, int lock_count, int unlock_count, int fail_limit);
-    return {12'd0, 4'(fail_limit), 4'(unlock_count), 4'(lock_count), 2'd0, 6'(threshold)};
+  function bit [31:0] framer_value(int threshold, int lock_count, int unlock_count, int fail_limit,
+                                   int fail_dist = 16);
+    return {5'd0, 7'(fail_dist), 4'(fail_limit), 4'(unlock_count), 4'(lock_count), 2'd0, 6'(threshold)};
   endfunction
 
   function bit [31:0] cond_value(int gain, int floor_value, int erase_limit);
@@ -216,11 +222,7 @@ class imt_test;
     env.rx.decode_enable = 0;
     env.watchdog = 120 * blocks + 20000;
 
-    // Turn off the quality drop, because the model without its decoder cannot predict failed blocks.
-    // Every other register keeps its default.
-    write(12'h010, framer_value(8, 3, 5, 0));
-
-    // Send the transmit line through BPSK and AWGN at the float model's rate and LLR scale
+    // Send the transmit line through BPSK and AWGN at the float model's rate and LLR scale, default registers
     env.rxd.sigma = imt_channel::sigma_at_rate(ebn0, 14336.0 / 16384.0);
     env.rxd.llr_quantize = 1;
     env.rxd.loopback = 1;
@@ -238,11 +240,195 @@ class imt_test;
     if (env.blocks_matched != env.blocks_out)
       env.fail($sformatf("%0d of %0d output blocks not matched to consecutive transmitted blocks",
                          env.blocks_out - env.blocks_matched, env.blocks_out));
+    if (env.blocks_out != framed) env.fail($sformatf("%0d blocks framed but %0d released", framed, env.blocks_out));
     require_latency();
+    expect_steady_lock();
     $display("ber: %0d blocks framed, %0d released, %0d clean blocks with payload errors", framed, env.blocks_out,
              env.ber_clean_with_errors);
     $display("ber: ebn0_db %0.3f blocks %0d bit_errors %0d bits %0d", ebn0, env.ber_blocks, env.ber_bit_errors,
              longint'(env.ber_blocks) * 14336);
+  endtask
+
+  // Noisy blocks on the true phase, started at a random lane
+  task noisy_stream(int blocks, real ebn0);
+    imt_stream st;
+    st = new();
+    st.add_noise($urandom_range(0, 159));
+    add_blocks(st, blocks, imt_channel::sigma_of(ebn0));
+    progress($sformatf("%0d blocks at Eb/N0 %0.2f dB", blocks, ebn0));
+    play(st);
+    drain();
+  endtask
+
+  task restart_receiver(bit [31:0] framer);
+    env.reset_pulse(1, 3);
+    env.wait_cycles(4);
+    write(12'h010, framer);
+    write(12'h024, 32'h2);
+  endtask
+
+  // A small FAIL_DIST drops the true phase on blocks whose decoded alignment field has errors
+  task fail_dist_run();
+    int drops;
+    progress("FAIL_DIST 0, FAIL_LIMIT 1");
+    restart_receiver(framer_value(8, 3, 5, 1, 0));
+    noisy_stream(24, 3.75);
+    drops = imt_cover::count("quality_drop");
+    require("quality_drop");
+
+    progress("FAIL_DIST 2, FAIL_LIMIT 2");
+    restart_receiver(framer_value(8, 3, 5, 2, 2));
+    noisy_stream(24, 3.5);
+    $display("fail_dist: %0d drops at FAIL_DIST 0, %0d at FAIL_DIST 2", drops, imt_cover::count("quality_drop") - drops);
+    require("quality_drop", drops + 1);
+    require("quality_within_dist");
+    require_latency();
+    env.check_counters();
+  endtask
+
+  // FAIL_LIMIT 0 keeps the lock on noisy blocks and on a wrong phase
+  task fail_off_run();
+    int rises;
+    int falls;
+    int align_errors;
+    progress("FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks");
+    restart_receiver(framer_value(8, 3, 5, 0, 0));
+    rises = env.lock_rises;
+    falls = env.lock_falls;
+    noisy_stream(24, 3.5);
+    require("quality_count");
+    expect_steady_lock(rises, falls);
+
+    progress("FAIL_LIMIT 0 on an all-zero payload framed at a wrong phase");
+    restart_receiver(framer_value(8, 3, 5, 0));
+    rises = env.lock_rises;
+    falls = env.lock_falls;
+    align_errors = imt_cover::count("align_error");
+    begin
+      imt_stream st;
+      st = new();
+      for (int i = 0; i < 12; i++) begin
+        imt_block_spec s;
+        s = spec();
+        s.payload = 0;
+        s.scale = 15;
+        void'(st.add_block(s));
+      end
+      st.slip(0, -128 * 60);
+      play(st);
+      drain();
+    end
+    if (imt_cover::count("align_error") - align_errors < 6) env.fail("the wrong phase was not held");
+    expect_steady_lock(rises, falls);
+    require_latency();
+  endtask
+
+  // Quality drop with LOCK_COUNT 1 on an all-zero payload locked at row 127, whose next marker is row 0 of the
+  // following block. The input is held so that the drop falls after word offset of the word holding the start of
+  // wrong-phase block 4, lead cycles before R, with hold idle cycles after it.
+  task relock_case(int prefix, int offset, int lead, int hold);
+    imt_stream st;
+    int first_end_word;
+    int fourth_start;
+    int drop_word;
+    int arriving_start;
+    int candidate;
+    int new_start;
+    int gap;
+    int drops;
+    int history;
+    bit in_history;
+    bit framed;
+    restart_receiver(framer_value(8, 1, 5, 1));
+    st = new();
+    st.add_noise(prefix);
+    for (int i = 0; i < 9; i++) begin
+      imt_block_spec s;
+      s = spec();
+      s.payload = 0;
+      s.scale = 15;
+      void'(st.add_block(s));
+    end
+    st.slip(prefix, -128 * 127);
+
+    // Place the drop with one gap after the first block's last word
+    first_end_word = (prefix + 16383) / 160;
+    fourth_start = prefix + 4 * 16384;
+    drop_word = fourth_start / 160 + offset;
+    arriving_start = (offset >= 0) ? fourth_start : fourth_start - 16384;
+    candidate = arriving_start + 128;
+    new_start = candidate + 16384;
+    in_history = (candidate + 63) / 160 <= drop_word;
+    gap = first_end_word + IMT_L_REL - lead - drop_word;
+    if (gap < 0 || hold < lead) begin
+      env.fail($sformatf("relock case prefix %0d offset %0d: the drop cannot be placed", prefix, offset));
+      return;
+    end
+    st.gap_before[first_end_word + 20] = gap;
+    if (hold > 0) st.gap_before[drop_word + 1] = hold;
+    st.pack();
+    progress($sformatf("relock: prefix %0d, drop after word %0d (%0d before R, %0d idle), block 4 at lane %0d of word %0d, candidate %0s, next block at lane %0d of word %0d",
+                       prefix, drop_word, lead, hold, fourth_start % 160, fourth_start / 160,
+                       in_history ? "evaluated" : "not yet evaluated", new_start % 160, new_start / 160));
+    drops = imt_cover::count("quality_drop");
+    history = imt_cover::count("quality_drop_candidate_in_history");
+    env.released.delete();
+    env.released_agrees.delete();
+    play(st);
+    drain();
+
+    // The model must drop after the planned word, relock on the next marker and frame the block after it
+    if (imt_cover::count("quality_drop") != drops + 1)
+      env.fail($sformatf("prefix %0d: %0d quality drops, expected 1", prefix, imt_cover::count("quality_drop") - drops));
+    else if (env.rx.drop_words != drop_word + 1)
+      env.fail($sformatf("prefix %0d: drop after %0d words, planned after %0d", prefix, env.rx.drop_words, drop_word + 1));
+    if (imt_cover::count("quality_drop_candidate_in_history") - history != in_history)
+      env.fail($sformatf("prefix %0d: the model did not take the candidate as planned", prefix));
+    framed = 0;
+    foreach (env.released[i]) if (env.released[i].start == new_start && env.released[i].clean) framed = 1;
+    if (!framed) env.fail($sformatf("prefix %0d: the model framed no clean block at %0d", prefix, new_start));
+  endtask
+
+  task relock_run();
+    int prefixes [$];
+    // Block 3 ends at lanes 159, 0, 15, 30, 31, 60, 120 and 140 of the word after the drop
+    prefixes = '{64, 65, 80, 95, 96, 125, 25, 45};
+    foreach (prefixes[i]) relock_case(prefixes[i], -1, 0, 0);
+    relock_case(65, -1, 2, 2);
+    relock_case(95, -1, 0, 3);
+    relock_case(64, -1, 1, 4);
+
+    // Block 4 starts at lanes 96, 97, 120, 159 and 50 of the word before the drop or earlier
+    prefixes = '{0, 1, 24, 63, 114};
+    foreach (prefixes[i]) relock_case(prefixes[i], 0, 0, 0);
+    for (int i = 1; i < 5; i++) relock_case(prefixes[i], 1, 0, 0);
+    relock_case(24, 2, 0, 0);
+    relock_case(63, 2, 0, 0);
+    relock_case(1, 1, 2, 2);
+    require("quality_drop_candidate_in_history", 11);
+    require("lock_inside_previous_block", 11);
+    require_latency();
+    env.check_counters();
+  endtask
+
+  // The true phase is never left: one rise of rx_lock, no fall, no lock-loss event or flag
+  task expect_steady_lock(int rises = 0, int falls = 0);
+    bit [31:0] value;
+    rises = env.lock_rises - rises;
+    falls = env.lock_falls - falls;
+    $display("lock: %0d rises, %0d falls of rx_lock, %0d lock-lost blocks", rises, falls,
+             imt_cover::count("lock_lost_block"));
+    if (!model_only && (rises != 1 || falls != 0))
+      env.fail($sformatf("rx_lock rose %0d times and fell %0d times, expected one rise and no fall", rises, falls));
+    if (imt_cover::count("quality_drop") != 0 || imt_cover::count("lock_lost_by_misses") != 0 ||
+        imt_cover::count("lock_lost_block") != 0)
+      env.fail("the model lost the lock");
+    write(12'h024, 32'h1);
+    env.wait_cycles(12);
+    env.apb.read(12'h040 + 4 * IMT_CNT_LOCK_LOSS, value);
+    if (value != 0) env.fail($sformatf("LOCK_LOSS counted %0d losses of lock", value));
+    env.apb.read(12'h01C, value);
+    if (value[IMT_IRQ_LOCK_LOST]) env.fail("the lock-lost interrupt bit is set");
   endtask
 
   task erasure();
@@ -463,7 +649,7 @@ class imt_test;
   endtask
 
   // Play all-zero payload blocks from a starting row until two clean blocks arrive on the true phase
-  task zero_payload_from(int row);
+  task zero_payload_from(int row, int scale = 4);
     imt_stream st;
     imt_block_spec s;
     int true_phase;
@@ -476,6 +662,7 @@ class imt_test;
     for (int i = 0; i < 44; i++) begin
       s = spec();
       s.payload = 0;
+      s.scale = scale;
       void'(st.add_block(s));
     end
     st.slip(0, -128 * row);
@@ -483,7 +670,7 @@ class imt_test;
     drops = imt_cover::count("quality_drop");
     first_cycle = env.cycle;
     env.released.delete();
-    progress($sformatf("zero payload from row %0d", row));
+    progress($sformatf("zero payload from row %0d, input magnitude %0d", row, scale));
     play(st);
 
     // Count clean zero-payload blocks on the true phase in a row
@@ -513,13 +700,31 @@ class imt_test;
     while (env.rx.outputs.size() > 0) env.wait_cycles(16);
   endtask
 
+  // All-zero payload from the start rows first..last, a share of the 128 for one job
+  task zero_rows();
+    string range;
+    int first;
+    int last;
+    int scale;
+    if (!$value$plusargs("rows=%s", range) || $sscanf(range, "%d:%d", first, last) != 2) begin
+      env.fail("top_zero_rows needs +rows=FIRST:LAST");
+      return;
+    end
+    if (!$value$plusargs("zero_scale=%d", scale)) scale = 15;
+    progress($sformatf("start rows %0d to %0d", first, last));
+    for (int row = first; row <= last; row++) zero_payload_from(row, scale);
+    if (last > 0) require("quality_drop");
+  endtask
+
+  // All-zero payload at the testbench's clean input magnitude of 4, every ninth start row
+  task zero_weak();
+    for (int row = 0; row < 128; row += 9) zero_payload_from(row);
+    require("quality_drop");
+  endtask
+
   task review2();
     imt_stream st;
     imt_block_spec s;
-    // All-zero payload from many starting rows
-    for (int row = 0; row < 128; row += 9) zero_payload_from(row);
-    require("quality_drop");
-
     // Alignment word programmed after the hunt began
     env.reset_pulse(1, 3);
     env.wait_cycles(4);
