@@ -279,6 +279,8 @@ class imt_env;
     end else if (a == 12'h01C) begin
       for (int b = 0; b < 6; b++) begin
         int s;
+        // Skip the uncorrectable bit where payload errors are counted, because the model does not decode there
+        if (measure_ber && b == IMT_IRQ_UNCORR) continue;
         s = regs.sticky(b, cycle);
         if (s >= 0 && r.read_data[b] != s)
           fail($sformatf("cycle %0d: IRQ_STATUS bit %0d = %0d, expected %0d", cycle, b, r.read_data[b], s));
