@@ -55,10 +55,10 @@ class imt_reg_model;
     lock_count = 3;
     unlock_count = 5;
     fail_limit = 4;
-    fail_dist = 16;
+    fail_dist = 4;
     gain = 8;
     floor_value = 1;
-    erase_limit = 2048;
+    erase_limit = 280;
     irq_mask = 0;
     for (int i = 0; i < 16; i++) begin
       mean_clip[i] = (8 + 2 * i > 31) ? 31 : 8 + 2 * i;

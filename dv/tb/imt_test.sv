@@ -119,7 +119,7 @@ class imt_test;
   endtask
 
   function bit [31:0] framer_value(int threshold, int lock_count, int unlock_count, int fail_limit,
-                                   int fail_dist = 16);
+                                   int fail_dist = 4);
     return {5'd0, 7'(fail_dist), 4'(fail_limit), 4'(unlock_count), 4'(lock_count), 2'd0, 6'(threshold)};
   endfunction
 
@@ -554,6 +554,10 @@ class imt_test;
     imt_apb_request first_access;
     int start;
     bit [31:0] value;
+
+    // Raise ERASE_LIMIT so that the DR4 block, whose erased groups cover about 1,000 positions, is judged on its
+    // corrected count and not flagged low-confidence
+    write(12'h014, cond_value(8, 1, 2048));
     st = new();
     st.add_noise(11);
     add_blocks(st, 4);
@@ -592,7 +596,7 @@ class imt_test;
     progress("DR4 gain 3 blocks");
     play(st);
     drain();
-    write(12'h014, cond_value(8, 1, 2048));
+    write(12'h014, cond_value(8, 1, 280));
 
     // DR3: lock count 1 and 15, slip inside a block, new marker inside the lock-lost block
     for (int i = 0; i < 2; i++) begin
