@@ -128,11 +128,36 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_review
      - DR2, DR3, DR4, DR5 and DR6 of the design review
    * - top_review2
-     - All-zero payload from 15 starting rows. Each start runs until two
-       clean zero-payload blocks arrive on the true phase, with at most three
-       quality drops, and must end with the framer locked on the true phase.
-       Then an alignment word written during the hunt, a transmit underrun
-       and a late source.
+     - An alignment word written during the hunt, a transmit underrun and a
+       late source
+   * - top_zero_rows0 to top_zero_rows7
+     - All-zero payload at input magnitude 15 from every start row, 16 rows
+       per test (rows 0 to 15 in top_zero_rows0, 16 to 31 in top_zero_rows1
+       and so on) so that the shares run in parallel. Each start runs until
+       two clean zero-payload blocks arrive on the true phase, with at most
+       three quality drops, and must end with the framer locked on the true
+       phase.
+   * - top_zero_mag4
+     - The same from every ninth start row at the testbench's clean input
+       magnitude of 4, where the decoded field of a wrong phase is only 6
+       bits off
+   * - top_fail_dist
+     - Noisy blocks at 3.75 dB with FAIL_DIST 0 and FAIL_LIMIT 1, then at
+       3.5 dB with FAIL_DIST 2 and FAIL_LIMIT 2. The model predicts the drops
+       and the hunts that follow, and at least one block must have field
+       errors within FAIL_DIST.
+   * - top_fail_off
+     - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB, and
+       FAIL_LIMIT 0 on an all-zero payload locked at a wrong phase. rx_lock
+       rises once and never falls, no block is flagged lock-lost, and
+       LOCK_LOSS and the lock-lost interrupt bit stay 0.
+   * - top_relock
+     - LOCK_COUNT 1 and FAIL_LIMIT 1 on an all-zero payload locked at its
+       row 127 copy, 23 cases. The input is held so that the drop falls in
+       the words around the end of wrong-phase block 3 or the start of block
+       4 at 13 lane positions, with and without idle cycles at the drop. The
+       model decides what is framed and flagged, and it must frame the block
+       at the next marker one block on.
    * - top_resets
      - Each reset alone in traffic, a register read timed to complete in
        cycle j + 2 after presetn is sampled high in cycle j, and a transmit
@@ -153,8 +178,12 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        most 480) on every block of gap-free streams at three phases
    * - top_ber
      - One point of the accuracy curve: 200 blocks at ``+ebn0_mdb`` through
-       the float model's channel convention, payload errors counted against
-       the transmitted blocks. Run by ``make accuracy-rtl``, outside CI.
+       the float model's channel convention at the default registers,
+       payload errors counted against the transmitted blocks. The test fails
+       when the true phase is left: every framed block must come out once
+       and in order as the transmitted block after the previous one, rx_lock
+       must rise once and never fall, and LOCK_LOSS and the lock-lost
+       interrupt bit must stay 0. Run by ``make accuracy-rtl``, outside CI.
 
 The long run takes its settings from ``+settings``, and each variant is a
 test of its own so that they run in parallel.
@@ -195,9 +224,15 @@ fails when a point it requires was not hit.
    * - lock, lock_lost_by_misses, verify_miss
      - top_corners
    * - lock_inside_previous_block
-     - top_review
+     - top_review, top_relock
    * - quality_drop
-     - top_review2
+     - top_zero_rows0 to top_zero_rows7, top_zero_mag4, top_fail_dist
+   * - quality_count
+     - top_fail_off
+   * - quality_within_dist
+     - top_fail_dist
+   * - quality_drop_candidate_in_history
+     - top_relock
    * - tie_least_reliable, llr_most_negative
      - top_corners
    * - erase_flags

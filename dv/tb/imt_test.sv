@@ -44,7 +44,7 @@ class imt_test;
       "top_review":  review();
       "top_review2": review2();
       "top_zero_rows": zero_rows();
-      "top_zero_weak": zero_weak();
+      "top_zero_mag4": zero_mag4();
       "top_fail_dist": fail_dist_run();
       "top_fail_off":  fail_off_run();
       "top_relock":    relock_run();
@@ -721,7 +721,7 @@ class imt_test;
   endtask
 
   // All-zero payload at the testbench's clean input magnitude of 4, every ninth start row
-  task zero_weak();
+  task zero_mag4();
     for (int row = 0; row < 128; row += 9) zero_payload_from(row);
     require("quality_drop");
   endtask
