@@ -116,7 +116,6 @@ class imt_rx_model;
   int                  lock_cycles [$];
   bit                  lock_values [$];
   bit                  lock_pin;
-  int                  lock_free_until;
 
   function new(imt_reg_model regs);
     this.regs = regs;
@@ -175,7 +174,6 @@ class imt_rx_model;
       void'(lock_cycles.pop_front());
       void'(lock_values.pop_front());
     end
-    if (cycle <= lock_free_until) return -1;
     return lock_pin;
   endfunction
 
@@ -286,10 +284,7 @@ class imt_rx_model;
     locked.load(regs);
     marker_pos = p + 16384;
     next_start = p + 16384;
-    if (from_history) begin
-      lock_event(cycle + 2, 1);
-      lock_free_until = cycle + 12;
-    end else lock_event(cycle + 4, 1);
+    lock_event(cycle + (from_history ? 5 : 4), 1);
     void'(regs.irq_event(IMT_IRQ_LOCK_ACQ, cycle + 2, cycle + 10));
     imt_cover::hit("lock");
     if (p <= last_end) begin
