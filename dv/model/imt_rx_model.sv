@@ -261,7 +261,7 @@ class imt_rx_model;
     seq = (seq + 1) % 256;
     b.start = start;
     b.first_cycle = first_cycle;
-    b.sample_cycle = first_cycle + 8;
+    b.sample_cycle = first_cycle + IMT_FRM_DELAY;
     b.epoch = epoch;
     filling.push_back(b);
     last_end = start + 16383;
@@ -352,7 +352,7 @@ class imt_rx_model;
     for (int i = 0; i < 160; i++) ring_sign[index][i] = llr[5*i+4];
     base = 160 * words_in;
     words_in++;
-    void'(regs.count(IMT_CNT_ERASE_FLAGS, $countones(erase), cycle, cycle + 8));
+    void'(regs.count(IMT_CNT_ERASE_FLAGS, $countones(erase), cycle, cycle + IMT_FRM_DELAY + IMT_COND_DELAY));
     for (int i = 0; i < 160; i++) if (llr[5*i +: 5] == 5'b10000) begin
       imt_cover::hit("llr_most_negative");
       break;
