@@ -2,8 +2,9 @@ Design review
 =============
 
 The plan was reviewed before design by reviewers who worked concrete cases
-through it, and again later by a second review of the plan against the
-requirements. Each finding below holds for the plan as it stood. The fix is in
+through it, again later by a second review of the plan against the
+requirements, and a third time when the quality drop, the framer delay and the
+erasure limit changed for release 1.0. Each finding below holds for the plan as it stood. The fix is in
 the design and in this specification, and the test or run named in the last
 column fails without it. Tests are named as in ``dv/tests.list``.
 
@@ -67,24 +68,25 @@ column fails without it. Tests are named as in ``dv/tests.list``.
      - Medium
      - Long runs use a clean channel and compare payloads. The model searches
        competitors at the at most 20 positions where candidates differ.
-     - Simulation speed and CI time in the README
+     - ``make test``, which prints the cycles per second of every top-level
+       run, and the CI time in the README
    * - DR8
      - The working blocks and the SISO are far past one layout run.
      - Medium
      - Full-design synthesis and timing. Layout unit by unit, with one SISO
        lane and one working-block bank as modules of their own.
-     - ``make synth``, layout settings in ``syn/pnr``
+     - ``make synth`` and ``make pnr``, which the requirements place outside
+       CI
    * - R2-1
      - An all-zero payload makes column-parity rows 120, 124 and 127 copy
        row 0, so the framer can lock on a parity row and never leave it.
      - High
      - Quality drop: FAIL_LIMIT released blocks of the current lock with a
-       matching marker that are uncorrectable or fail the alignment check
-       drop lock, and the hunt restarts at the next match after the rejected
-       block's start. Counting only uncorrectable blocks was not enough,
-       because a block framed at a parity row can decode to a codeword.
-     - ``top_review2`` (all-zero payload from every ninth starting row),
-       ``framer``
+       matching marker drop lock, and the hunt restarts at the next match
+       after the rejected block's start. Which blocks count was changed by
+       R3-1.
+     - ``top_review2`` (every ninth starting row), ``top_zero_rows0`` to
+       ``top_zero_rows7`` (all 128 rows), ``framer``
    * - R2-2
      - A framer already hunting kept the alignment word it captured, so a
        word programmed after power-up was never found.
@@ -108,3 +110,47 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        (the words are more than FRM_SPLIT_MAX cycles apart), and framing
        starts with the next block. Locked framing does not depend on it.
      - ``framer``
+   * - R3-1
+     - Near the decoder's threshold most blocks are uncorrectable, so four in
+       a row at the true phase dropped lock under the rule of R2-1, which
+       counted uncorrectable or alignment-failing blocks, and the blocks
+       arriving during the relock were lost.
+     - High
+     - Only blocks whose decoded alignment field is more than FAIL_DIST bits
+       off the alignment word count. An uncorrectable block at the true phase
+       keeps its field, because its marker matched before decoding.
+     - ``make pycheck`` (margin at the true phase from 3.4 dB), ``top_fail_dist``,
+       ``top_fail_off``, ``top_ber`` at the default settings (``make
+       accuracy-rtl``)
+   * - R3-2
+     - With FAIL_DIST at 16, the wrong phase of a clean all-zero payload at
+       LLR magnitude 4 decodes only 6 bits off the default word and is never
+       left.
+     - High
+     - FAIL_DIST resets to 4. The default word's wrong phases decode 6 to 32
+       bits off at every LLR magnitude from 2 to 15.
+     - ``make pycheck``, ``top_zero_mag4``, ``top_zero_rows0`` to
+       ``top_zero_rows7``
+   * - R3-3
+     - Several erasure bursts that erase 4 rows at 4 common columns can hold a
+       weight-16 codeword, and the block was released clean with 16 wrong
+       bits, because its 420 erased positions were far below ERASE_LIMIT.
+     - High
+     - ERASE_LIMIT resets to 280, the most that one 256-bit burst can erase,
+       so more erasure than the target makes the block low-confidence. A
+       smaller ambiguous set is listed among the known issues.
+     - ``top_random_long``
+   * - R3-4
+     - The framer's block marks moved one cycle later to meet 400 MHz, which
+       moves every internal schedule term against the release cycle.
+     - Medium
+     - The framer delay is 9 cycles. L_REL stays 316 from the last bit,
+       inside the bounds, which move to T - A of 17 to 48.
+     - ``top_latency``, ``iter_ctl``, schedule checker ``a_obuf_reuse``
+   * - R3-5
+     - With LOCK_COUNT 1, a quality drop that relocked at once left a block
+       unframed when its start fell in the word before the relock.
+     - Medium
+     - See the chapter "Framer and conditioner", section "Cases the interface
+       leaves open".
+     - ``top_relock``, ``framer``
