@@ -148,9 +148,13 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        inside the bounds, which move to T - A of 17 to 48.
      - ``top_latency``, ``iter_ctl``, schedule checker ``a_obuf_reuse``
    * - R3-5
-     - With LOCK_COUNT 1, a quality drop that relocked at once left a block
-       unframed when its start fell in the word before the relock.
+     - With LOCK_COUNT 1, a quality drop that relocks at once leaves a block
+       unframed when its start falls in the word before the relock.
      - Medium
-     - See the chapter "Framer and conditioner", section "Cases the interface
-       leaves open".
-     - ``top_relock``, ``framer``
+     - The candidate always lies inside the block that the drop flags, so its
+       block cannot be framed without overlap. The specification now says so,
+       and framing restarts one block after the candidate. The work on this
+       case found that a FRAMER write in the word of a drop kept the shadow
+       candidate from being taken, which is fixed.
+     - ``top_relock``, ``framer`` (with the deliberate test bugs B01 and B02
+       of ``make mutants``)

@@ -241,6 +241,15 @@ payload changes and the markers miss. ``make pycheck`` repeats this
 measurement and fails when the default settings no longer separate the two
 phases.
 
+With LOCK_COUNT = 1 the framer locks at that candidate at once. The candidate
+lies inside the block flagged lock-lost, or inside the block that ended with
+the last accepted word, so its own block is never framed, and the first framed
+block of the new lock starts 16,384 positions after the candidate. This holds
+also when the candidate's block starts in the last word accepted before the
+drop. A write to ALIGN_LO, ALIGN_HI or FRAMER that applies to the word
+accepted in cycle R + 1 finds the framer locked again and leaves the new lock
+in place.
+
 So a wrong phase is left for the next phase in stream order, and an all-zero
 payload on a clean channel reaches the true phase after at most three drops. The chapter "Framer
 and conditioner", section "Cases the interface leaves open", settles which
@@ -262,7 +271,7 @@ check.
 Every other receive setting (GAIN, FLOOR, ERASE_LIMIT, the mean table, the
 alpha and beta tables, early termination, and the alignment word and FAIL_DIST
 used for the alignment check and the quality drop) is sampled once per framed block, in the block-start cycle
-S = t0 + FRM_DELAY, where t0 is the cycle that accepted the word holding the
+S = t0 + FRM_DELAY (9), where t0 is the cycle that accepted the word holding the
 block's first bit. The sampled values are those written by accesses that
 completed in cycle S - 1 or earlier. A write completing in cycle S applies to
 the next block. The block carries its sampled settings to the end, so a
