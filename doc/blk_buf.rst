@@ -81,8 +81,8 @@ Reception writes have priority and are never held back, so the load gets at
 least two of every three cycles. The read data arrives in the next cycle and
 is written into four rows of C at the end of that cycle, and ``ld_done``
 follows one cycle after the last row-word. With the context free, row-word 31
-of a block is written into the input buffer in cycle A + 12, read in A + 13
-and written into C in A + 14, and ``ld_done`` is high in cycle A + 15, where
+of a block is written into the input buffer in cycle A + 13, read in A + 14
+and written into C in A + 15, and ``ld_done`` is high in cycle A + 16, where
 A is the cycle that accepted the word holding the block's last bit.
 
 Lane ports
@@ -132,7 +132,7 @@ A block loaded into its context is admitted at the first slot of that context
 that starts after ``ld_done`` and after the pass 6 slot of the block before it
 in the context. Pass 1 starts at T, the first cycle of that slot, and pass m
 at T + 32(m - 1). The slot decision is made in the cycle before the slot, and
-it sees ``ld_done`` of the same cycle, so T is at least A + 16.
+it sees ``ld_done`` of the same cycle, so T is at least A + 17.
 
 Per-block settings are sampled into one of four block records. The cycle of
 ``frm_sob`` captures ``cfg_early_term``, ``cfg_align``, ``cfg_alpha`` and
@@ -146,11 +146,11 @@ so that no multiply sits on the slot decision.
    * - Point
      - Cycle
    * - Last row-word written into the input buffer
-     - A + 12
+     - A + 13
    * - ``ld_done``
-     - A + 15
+     - A + 16
    * - Pass 1, first group issued
-     - T, with T - A in 16 .. 47
+     - T, with T - A in 17 .. 48
    * - Pass m, first group issued
      - T + 32(m - 1)
    * - Pass 6, last write
@@ -182,7 +182,7 @@ Readout and release
 ``ro_start`` is raised in cycle T + 190 with the block's context, output slot,
 passes run, sampled alignment word, flags, epoch and sequence number, so that
 the first pair requested by ``imt_out`` returns in T + 192. The release timer
-is started by ``cnd_eob`` in cycle A + 11 and raises ``rel_start`` in cycle
+is started by ``cnd_eob`` in cycle A + 12 and raises ``rel_start`` in cycle
 A + L_REL - 4, whatever the decoding did. A receive reset clears every
 context, record and timer, so blocks in flight are dropped without output.
 
@@ -238,7 +238,7 @@ the slot decision. The upper end adds the wait of up to 31 cycles for a slot
 of the context. The block before it in the context does not add to this. Its
 pass 6 slot ends by T(b-2) + 192, at most A + 35, and its pass 5 reads the
 last row group of C by T(b-2) + 143, at most A - 14, which leaves the load
-enough cycles to keep T - A within 47. The iter_ctl test checks this at every
+enough cycles to keep T - A within 48. The iter_ctl test checks this at every
 phase of the slot grid.
 
 Let W be the delay of ``imt_out`` from a returned pair to the write of its
@@ -246,11 +246,11 @@ output-buffer word (1 cycle). The two bounds are:
 
 * Lower bound. Block b writes its last output-buffer word (word 59) in
   T + 192 + 59 + W and must finish before the release cycle A + L_REL - 4
-  with T - A = 47, so L_REL >= 47 + 256 + W + 1 = 304.
+  with T - A = 48, so L_REL >= 48 + 256 + W + 1 = 305.
 * Upper bound. Block b presents word 89 in A + L_REL + 89, and block b + 2
   writes its first word in T(b+2) + 192 + W. With A(b+2) - A(b) = 204 and
-  T - A = 16 this needs L_REL + 89 < 204 + 16 + 192 + W, so
-  L_REL <= 322 + W = 323.
+  T - A = 17 this needs L_REL + 89 < 204 + 17 + 192 + W, so
+  L_REL <= 323 + W = 324.
 
 .. list-table::
    :header-rows: 1
@@ -258,23 +258,24 @@ output-buffer word (1 cycle). The two bounds are:
    * - Quantity
      - Value
    * - Lower bound
-     - 304
+     - 305
    * - Upper bound
-     - 323
+     - 324
    * - L_REL (``IMT_L_REL``)
      - 316
    * - Valid range of W with L_REL = 316
-     - 1 to 13
+     - 1 to 12
    * - First-bit latency, largest
      - L_REL + 103 = 419
 
 The lower bound is checked by ``a_obuf_full`` (every release finds its slot
 fully written) and the upper bound by ``a_obuf_reuse`` (no write to a slot
 from its release until word 89 has left). ``a_ta_range`` checks that every
-block meets 16 <= T - A <= 47, and an initial assertion checks that
+block meets 17 <= T - A <= 48, and an initial assertion checks that
 ``IMT_L_REL`` lies inside the bounds computed from these parameters. With
-the unit testbench's output model, L_REL = 303 and 324 fail these
-assertions, and 304 and 323 pass.
+the unit testbench's output model and the earlier framer delay of 8 cycles,
+L_REL = 303 and 324 failed these assertions and 304 and 323 passed. That
+check was not repeated at the framer delay of 9.
 
 Assertions
 ----------
@@ -355,7 +356,7 @@ Unit tests
        load, C read in pass 1 form and in both orientations, R, dec and h
        written in one orientation and read back in the other, the readout
        port, rows not yet freed keeping the old block while the load trails
-       the departing block's pass 5, a load latency of A + 15 when the
+       the departing block's pass 5, a load latency of A + 16 when the
        context is free, and the output-buffer macros against a reference
        held in the testbench
    * - iter_ctl

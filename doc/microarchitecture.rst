@@ -69,9 +69,9 @@ Timing chain
    * - Word holding block b's last bit accepted
      - A
    * - The word on the framer output (frm_eob)
-     - A + 8
+     - A + 9
    * - The word on the conditioner output (cnd_eob)
-     - A + 11
+     - A + 12
    * - Load of block b finished
      - A + e, with e given by the load engine
    * - Pass 1 starts (first slot of the context after the load)
