@@ -13,7 +13,7 @@ module imt_siso_ext (
     input  wire [ 15:0] ext_corr_s9,
     input  wire [319:0] ext_ind_s9,
     input  wire [139:0] ext_slot_pos_s9,
-    input  wire [ 19:0] ext_slot_first_s9,
+    input  wire [ 19:4] ext_slot_first_s9,
     input  wire [ 19:0] ext_slot_y_s9,
     input  wire [ 99:0] ext_slot_rel_s9,
     input  wire [ 19:0] ext_slot_cs_s9,
@@ -34,9 +34,9 @@ module imt_siso_ext (
   `include "imt_params.vh"
 
   localparam integer N = IMT_N;
-  localparam integer LRP = 4;
-  localparam integer PATTERNS = 16;
-  localparam integer SLOTS = LRP + PATTERNS;
+  localparam integer LRP = IMT_SISO_LRP;
+  localparam integer PATTERNS = IMT_SISO_PATTERNS;
+  localparam integer SLOTS = IMT_SISO_SLOTS;
   localparam integer REL_W = IMT_RMAG_W;
   localparam integer CMAG_W = IMT_CMAG_W;
   localparam integer POS_W = IMT_ROW_IDX_W;
@@ -47,6 +47,8 @@ module imt_siso_ext (
   localparam integer AMAG_W = PROD_W - 4;
   localparam [REL_W:0] RMAG_LIMIT = IMT_RMAG_MAX[REL_W:0];
 
+  genvar i;
+  genvar m;
 
   // Add a clipped extrinsic value to C
   // A zero sum keeps the sign of C.
@@ -120,17 +122,41 @@ module imt_siso_ext (
     end
   end
 
-  reg [PATTERNS*PATTERNS-1:0] ext_before_s10;
+  // Keep the order matrix without its diagonal
+  // No pattern is ahead of itself, and pattern 0 flips nothing, so its
+  // metric fits the width of one reliability.
+  reg [PATTERNS*(PATTERNS-1)-1:0] ext_order_s10;
+  wire [PATTERNS*(PATTERNS-1)-1:0] ext_order;
+  wire [PATTERNS*PATTERNS-1:0] ext_before_s10;
+  reg [REL_W-1:0] ext_metric_hard_s10;
+  reg [(PATTERNS-1)*METRIC_W-1:0] ext_metric_flip_s10;
+  wire [PATTERNS*METRIC_W-1:0] ext_metric_s10;
+
+  generate
+    for (i = 0; i < PATTERNS; i = i + 1) begin : g_order_row
+      for (m = 0; m < PATTERNS; m = m + 1) begin : g_order_column
+        if (m == i) begin : g_self
+          assign ext_before_s10[i*PATTERNS+m] = 1'b0;
+        end else begin : g_other
+          localparam integer PLACE = i * (PATTERNS - 1) + ((m < i) ? m : m - 1);
+          assign ext_order[PLACE] = ext_before[i*PATTERNS+m];
+          assign ext_before_s10[i*PATTERNS+m] = ext_order_s10[PLACE];
+        end
+      end
+    end
+  endgenerate
+
+  assign ext_metric_s10 = {ext_metric_flip_s10, {METRIC_W - REL_W{1'b0}}, ext_metric_hard_s10};
+
   reg [METRIC_W-1:0] ext_md_s10;
   reg [SLOTS-1:0] ext_indd_s10;
   reg [LRP-1:0] ext_dflip_s10;
   reg ext_dcorr_s10;
   reg [POS_W-1:0] ext_derr_s10;
-  reg [PATTERNS*METRIC_W-1:0] ext_metric_s10;
   reg [PATTERNS-1:0] ext_valid_s10;
   reg [PATTERNS*SLOTS-1:0] ext_ind_s10;
   reg [SLOTS*POS_W-1:0] ext_slot_pos_s10;
-  reg [SLOTS-1:0] ext_slot_first_s10;
+  reg [SLOTS-1:LRP] ext_slot_first_s10;
   reg [SLOTS-1:0] ext_slot_y_s10;
   reg [SLOTS*REL_W-1:0] ext_slot_rel_s10;
   reg [SLOTS-1:0] ext_slot_cs_s10;
@@ -138,21 +164,22 @@ module imt_siso_ext (
 
   always @(posedge clk) begin
     if (ext_load_s10) begin
-      ext_before_s10     <= ext_before;
-      ext_md_s10         <= ext_md;
-      ext_indd_s10       <= ext_indd;
-      ext_dflip_s10      <= ext_dflip;
-      ext_dcorr_s10      <= ext_dcorr;
-      ext_derr_s10       <= ext_derr;
-      ext_metric_s10     <= ext_metric_s9;
-      ext_valid_s10      <= ext_valid_s9;
-      ext_ind_s10        <= ext_ind_s9;
-      ext_slot_pos_s10   <= ext_slot_pos_s9;
-      ext_slot_first_s10 <= ext_slot_first_s9;
-      ext_slot_y_s10     <= ext_slot_y_s9;
-      ext_slot_rel_s10   <= ext_slot_rel_s9;
-      ext_slot_cs_s10    <= ext_slot_cs_s9;
-      ext_slot_cm_s10    <= ext_slot_cm_s9;
+      ext_order_s10       <= ext_order;
+      ext_md_s10          <= ext_md;
+      ext_indd_s10        <= ext_indd;
+      ext_dflip_s10       <= ext_dflip;
+      ext_dcorr_s10       <= ext_dcorr;
+      ext_derr_s10        <= ext_derr;
+      ext_metric_hard_s10 <= ext_metric_s9[0+:REL_W];
+      ext_metric_flip_s10 <= ext_metric_s9[PATTERNS*METRIC_W-1:METRIC_W];
+      ext_valid_s10       <= ext_valid_s9;
+      ext_ind_s10         <= ext_ind_s9;
+      ext_slot_pos_s10    <= ext_slot_pos_s9;
+      ext_slot_first_s10  <= ext_slot_first_s9;
+      ext_slot_y_s10      <= ext_slot_y_s9;
+      ext_slot_rel_s10    <= ext_slot_rel_s9;
+      ext_slot_cs_s10     <= ext_slot_cs_s9;
+      ext_slot_cm_s10     <= ext_slot_cm_s9;
     end
   end
 
@@ -195,7 +222,7 @@ module imt_siso_ext (
   reg ext_dcorr_s11;
   reg [POS_W-1:0] ext_derr_s11;
   reg [SLOTS*POS_W-1:0] ext_slot_pos_s11;
-  reg [SLOTS-1:0] ext_slot_first_s11;
+  reg [SLOTS-1:LRP] ext_slot_first_s11;
   reg [SLOTS-1:0] ext_slot_y_s11;
   reg [SLOTS*REL_W-1:0] ext_slot_rel_s11;
   reg [SLOTS-1:0] ext_slot_cs_s11;
@@ -278,7 +305,7 @@ module imt_siso_ext (
   reg [SLOTS*METRIC_W-1:0] ext_wmag_s12;
   reg [SLOTS-1:0] ext_wneg_s12;
   reg [SLOTS*POS_W-1:0] ext_slot_pos_s12;
-  reg [SLOTS-1:0] ext_slot_first_s12;
+  reg [SLOTS-1:LRP] ext_slot_first_s12;
   reg [SLOTS-1:0] ext_slot_cs_s12;
   reg [SLOTS*CMAG_W-1:0] ext_slot_cm_s12;
   reg [N-1:0] ext_dec_s12;
@@ -314,7 +341,7 @@ module imt_siso_ext (
   reg [SLOTS*AMAG_W-1:0] ext_amag_s13;
   reg [SLOTS-1:0] ext_wneg_s13;
   reg [SLOTS*POS_W-1:0] ext_slot_pos_s13;
-  reg [SLOTS-1:0] ext_slot_first_s13;
+  reg [SLOTS-1:LRP] ext_slot_first_s13;
   reg [SLOTS-1:0] ext_slot_cs_s13;
   reg [SLOTS*CMAG_W-1:0] ext_slot_cm_s13;
   reg [N-1:0] ext_dec_s13;
@@ -367,7 +394,7 @@ module imt_siso_ext (
 
   reg [SLOTS*(REL_W+1)-1:0] ext_slot_r_s14;
   reg [SLOTS*POS_W-1:0] ext_slot_pos_s14;
-  reg [SLOTS-1:0] ext_slot_first_s14;
+  reg [SLOTS-1:LRP] ext_slot_first_s14;
   reg [N*(REL_W+1)-1:0] ext_def_r_s14;
   reg [N-1:0] ext_dec_s14;
 
@@ -382,6 +409,7 @@ module imt_siso_ext (
   end
 
   // Scatter the slot results back to their positions
+  wire [SLOTS-1:0] ext_slot_write_s14 = {ext_slot_first_s14, {LRP{1'b1}}};
   reg [N*SLOTS-1:0] ext_hit;
   reg [N*(REL_W+1)-1:0] ext_r;
 
@@ -390,7 +418,7 @@ module imt_siso_ext (
     integer s;
     for (j = 0; j < N; j = j + 1) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        ext_hit[j*SLOTS+s] = ext_slot_first_s14[s] & (ext_slot_pos_s14[s*POS_W+:POS_W] == j[POS_W-1:0]);
+        ext_hit[j*SLOTS+s] = ext_slot_write_s14[s] & (ext_slot_pos_s14[s*POS_W+:POS_W] == j[POS_W-1:0]);
       end
       if (|ext_hit[j*SLOTS+:SLOTS]) begin
         ext_r[j*(REL_W+1)+:REL_W+1] = {REL_W + 1{1'b0}};

@@ -171,7 +171,7 @@ module imt_siso_lane (
   wire [ 15:0] cand_corr_s9;
   wire [319:0] cand_ind_s9;
   wire [139:0] cand_slot_pos_s9;
-  wire [ 19:0] cand_slot_first_s9;
+  wire [ 19:4] cand_slot_first_s9;
   wire [ 19:0] cand_slot_y_s9;
   wire [ 99:0] cand_slot_rel_s9;
   wire [ 19:0] cand_slot_cs_s9;

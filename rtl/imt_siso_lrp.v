@@ -18,13 +18,18 @@ module imt_siso_lrp (
   localparam integer REL_W = IMT_RMAG_W;
   localparam integer POS_W = IMT_ROW_IDX_W;
   localparam integer SYN_W = IMT_SYN_W;
-  localparam integer LIST = 4;
+  localparam integer LIST = IMT_SISO_LRP;
   localparam integer LIST_REL_W = LIST * REL_W;
   localparam integer LIST_POS_W = LIST * POS_W;
+  localparam integer OFFSET_S2_W = 2;
+  localparam integer OFFSET_S3_W = 4;
+  localparam integer OFFSET_S4_W = 6;
 
   genvar i;
+  genvar e;
 
-  // The merge selects are read only by the bound checker.
+  // The merge selects are read only by the bound checker, and the run bits
+  // of the merged positions are dropped before each register.
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Level 1, pairs of positions
@@ -75,13 +80,31 @@ module imt_siso_lrp (
     end
   endgenerate
 
+  // Register the offsets inside each run
+  // A list of level 2 holds positions of one run of four, so the upper
+  // position bits are the run index and are put back from the wiring.
   reg [32*LIST_REL_W-1:0] lrp_rel_s2;
-  reg [32*LIST_POS_W-1:0] lrp_pos_s2;
+  reg [32*LIST*OFFSET_S2_W-1:0] lrp_pos_s2;
+  wire [32*LIST*OFFSET_S2_W-1:0] lrp_offset_l2;
+  wire [32*LIST_POS_W-1:0] lrp_full_pos_s2;
+
+  generate
+    for (i = 0; i < 32; i = i + 1) begin : g_run_s2
+      localparam [POS_W-OFFSET_S2_W-1:0] RUN = i;
+      for (e = 0; e < LIST; e = e + 1) begin : g_entry
+        assign lrp_offset_l2[(i*LIST+e)*OFFSET_S2_W+:OFFSET_S2_W] =
+            lrp_pos_l2[(i*LIST+e)*POS_W+:OFFSET_S2_W];
+        assign lrp_full_pos_s2[(i*LIST+e)*POS_W+:POS_W] = {
+          RUN, lrp_pos_s2[(i*LIST+e)*OFFSET_S2_W+:OFFSET_S2_W]
+        };
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (lrp_load_s2) begin
       lrp_rel_s2 <= lrp_rel_l2;
-      lrp_pos_s2 <= lrp_pos_l2;
+      lrp_pos_s2 <= lrp_offset_l2;
     end
   end
 
@@ -97,9 +120,9 @@ module imt_siso_lrp (
     for (i = 0; i < 16; i = i + 1) begin : g_level3
       imt_siso_merge u_merge (
           .merge_a_rel  (lrp_rel_s2[(2*i)*LIST_REL_W+:LIST_REL_W]),
-          .merge_a_pos  (lrp_pos_s2[(2*i)*LIST_POS_W+:LIST_POS_W]),
+          .merge_a_pos  (lrp_full_pos_s2[(2*i)*LIST_POS_W+:LIST_POS_W]),
           .merge_b_rel  (lrp_rel_s2[(2*i+1)*LIST_REL_W+:LIST_REL_W]),
-          .merge_b_pos  (lrp_pos_s2[(2*i+1)*LIST_POS_W+:LIST_POS_W]),
+          .merge_b_pos  (lrp_full_pos_s2[(2*i+1)*LIST_POS_W+:LIST_POS_W]),
           .merge_out_rel(lrp_rel_l3[i*LIST_REL_W+:LIST_REL_W]),
           .merge_out_pos(lrp_pos_l3[i*LIST_POS_W+:LIST_POS_W]),
           .merge_sel    (lrp_sel_l3[i*32+:32])
@@ -118,13 +141,29 @@ module imt_siso_lrp (
     end
   endgenerate
 
+  // Register the offsets inside each run of sixteen
   reg [8*LIST_REL_W-1:0] lrp_rel_s3;
-  reg [8*LIST_POS_W-1:0] lrp_pos_s3;
+  reg [8*LIST*OFFSET_S3_W-1:0] lrp_pos_s3;
+  wire [8*LIST*OFFSET_S3_W-1:0] lrp_offset_l4;
+  wire [8*LIST_POS_W-1:0] lrp_full_pos_s3;
+
+  generate
+    for (i = 0; i < 8; i = i + 1) begin : g_run_s3
+      localparam [POS_W-OFFSET_S3_W-1:0] RUN = i;
+      for (e = 0; e < LIST; e = e + 1) begin : g_entry
+        assign lrp_offset_l4[(i*LIST+e)*OFFSET_S3_W+:OFFSET_S3_W] =
+            lrp_pos_l4[(i*LIST+e)*POS_W+:OFFSET_S3_W];
+        assign lrp_full_pos_s3[(i*LIST+e)*POS_W+:POS_W] = {
+          RUN, lrp_pos_s3[(i*LIST+e)*OFFSET_S3_W+:OFFSET_S3_W]
+        };
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (lrp_load_s3) begin
       lrp_rel_s3 <= lrp_rel_l4;
-      lrp_pos_s3 <= lrp_pos_l4;
+      lrp_pos_s3 <= lrp_offset_l4;
     end
   end
 
@@ -140,9 +179,9 @@ module imt_siso_lrp (
     for (i = 0; i < 4; i = i + 1) begin : g_level5
       imt_siso_merge u_merge (
           .merge_a_rel  (lrp_rel_s3[(2*i)*LIST_REL_W+:LIST_REL_W]),
-          .merge_a_pos  (lrp_pos_s3[(2*i)*LIST_POS_W+:LIST_POS_W]),
+          .merge_a_pos  (lrp_full_pos_s3[(2*i)*LIST_POS_W+:LIST_POS_W]),
           .merge_b_rel  (lrp_rel_s3[(2*i+1)*LIST_REL_W+:LIST_REL_W]),
-          .merge_b_pos  (lrp_pos_s3[(2*i+1)*LIST_POS_W+:LIST_POS_W]),
+          .merge_b_pos  (lrp_full_pos_s3[(2*i+1)*LIST_POS_W+:LIST_POS_W]),
           .merge_out_rel(lrp_rel_l5[i*LIST_REL_W+:LIST_REL_W]),
           .merge_out_pos(lrp_pos_l5[i*LIST_POS_W+:LIST_POS_W]),
           .merge_sel    (lrp_sel_l5[i*32+:32])
@@ -161,13 +200,29 @@ module imt_siso_lrp (
     end
   endgenerate
 
+  // Register the offsets inside each half line
   reg [2*LIST_REL_W-1:0] lrp_rel_s4;
-  reg [2*LIST_POS_W-1:0] lrp_pos_s4;
+  reg [2*LIST*OFFSET_S4_W-1:0] lrp_pos_s4;
+  wire [2*LIST*OFFSET_S4_W-1:0] lrp_offset_l6;
+  wire [2*LIST_POS_W-1:0] lrp_full_pos_s4;
+
+  generate
+    for (i = 0; i < 2; i = i + 1) begin : g_run_s4
+      localparam [POS_W-OFFSET_S4_W-1:0] RUN = i;
+      for (e = 0; e < LIST; e = e + 1) begin : g_entry
+        assign lrp_offset_l6[(i*LIST+e)*OFFSET_S4_W+:OFFSET_S4_W] =
+            lrp_pos_l6[(i*LIST+e)*POS_W+:OFFSET_S4_W];
+        assign lrp_full_pos_s4[(i*LIST+e)*POS_W+:POS_W] = {
+          RUN, lrp_pos_s4[(i*LIST+e)*OFFSET_S4_W+:OFFSET_S4_W]
+        };
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (lrp_load_s4) begin
       lrp_rel_s4 <= lrp_rel_l6;
-      lrp_pos_s4 <= lrp_pos_l6;
+      lrp_pos_s4 <= lrp_offset_l6;
     end
   end
 
@@ -176,9 +231,9 @@ module imt_siso_lrp (
 
   imt_siso_merge u_merge_l7 (
       .merge_a_rel  (lrp_rel_s4[0+:LIST_REL_W]),
-      .merge_a_pos  (lrp_pos_s4[0+:LIST_POS_W]),
+      .merge_a_pos  (lrp_full_pos_s4[0+:LIST_POS_W]),
       .merge_b_rel  (lrp_rel_s4[LIST_REL_W+:LIST_REL_W]),
-      .merge_b_pos  (lrp_pos_s4[LIST_POS_W+:LIST_POS_W]),
+      .merge_b_pos  (lrp_full_pos_s4[LIST_POS_W+:LIST_POS_W]),
       .merge_out_rel(lrp_rel_l7),
       .merge_out_pos(lrp_pos_l7),
       .merge_sel    (lrp_sel_l7)

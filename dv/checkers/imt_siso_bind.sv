@@ -35,13 +35,12 @@ bind imt_siso_lrp imt_siso_lrp_checker u_imt_siso_lrp_checker (
 
 bind imt_siso_cand imt_siso_cand_checker u_imt_siso_cand_checker (
     .clk                   (clk),
-    .cand_load_s7          (cand_load_s7),
-    .cand_load_s9          (cand_load_s9),
-    .cand_valid_s6         (cand_valid_s6),
-    .cand_corr_s6          (cand_corr_s6),
-    .cand_base_s6          (cand_base_s6),
-    .cand_metric           (cand_metric),
-    .cand_slot_lrp_first_s8(cand_slot_first_s8[3:0])
+    .cand_load_s7 (cand_load_s7),
+    .cand_load_s9 (cand_load_s9),
+    .cand_valid_s6(cand_valid_s6),
+    .cand_corr_s6 (cand_corr_s6),
+    .cand_base_s8 (cand_base_s8),
+    .cand_metric  (cand_metric)
 );
 
 bind imt_siso_ext imt_siso_ext_checker u_imt_siso_ext_checker (

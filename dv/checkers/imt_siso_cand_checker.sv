@@ -6,9 +6,8 @@ module imt_siso_cand_checker (
     input logic         cand_load_s9,
     input logic [ 15:0] cand_valid_s6,
     input logic [ 15:0] cand_corr_s6,
-    input logic [127:0] cand_base_s6,
-    input logic [127:0] cand_metric,
-    input logic [  3:0] cand_slot_lrp_first_s8
+    input logic [127:0] cand_base_s8,
+    input logic [127:0] cand_metric
 );
 
   // Check that at least eight patterns decode
@@ -20,12 +19,10 @@ module imt_siso_cand_checker (
   // Check the metric ranges
   for (genvar t = 0; t < 16; t++) begin : g_pattern
     a_base_range :
-    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s7 |-> cand_base_s6[t*8+:8] <= 8'd124);
+    assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s9 |-> cand_base_s8[t*8+:8] <= 8'd124);
     a_metric_range :
     assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s9 |-> cand_metric[t*8+:8] <= 8'd155);
   end
-  a_lrp_slots :
-  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold) cand_load_s9 |-> &cand_slot_lrp_first_s8);
 
   c_no_valid_correction :
   cover property (@(posedge clk) cand_load_s7 && cand_corr_s6 == '0);

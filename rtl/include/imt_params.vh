@@ -53,6 +53,11 @@ localparam integer IMT_CTX_PERIOD     = 32;
 localparam integer IMT_DECODE_CYCLES  = 192;
 localparam integer IMT_READOUT_CYCLES = 64;
 
+// SISO lane
+localparam integer IMT_SISO_LRP       = 4;
+localparam integer IMT_SISO_PATTERNS  = 16;
+localparam integer IMT_SISO_SLOTS     = IMT_SISO_LRP + IMT_SISO_PATTERNS;
+
 // Receive pipeline timing (cycles)
 localparam integer IMT_FRM_DELAY      = 8;
 localparam integer IMT_FRM_SPLIT_MAX  = 4;
