@@ -52,7 +52,7 @@ module imt_siso_ext (
 
   // Add a clipped extrinsic value to C
   // A zero sum keeps the sign of C.
-  function [REL_W:0] add_to_c;
+  function automatic [REL_W:0] add_to_c;
     input cs;
     input [CMAG_W-1:0] cm;
     input x_neg;
