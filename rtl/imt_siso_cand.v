@@ -74,6 +74,7 @@ module imt_siso_cand (
   // Flip the least reliable positions of each pattern
   reg [PATTERNS*SYN_W-1:0] cand_syn;
   reg [PATTERNS-1:0] cand_par;
+  // Only the bits that each sum can reach are registered
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PATTERNS*METRIC_W-1:0] cand_base;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -224,6 +225,7 @@ module imt_siso_cand (
   // Match the corrections against the flipped positions
   reg [PATTERNS*LRP-1:0] cand_err_on_lrp;
   reg [PATTERNS*PATTERNS-1:0] cand_err_same;
+  // Pattern 0 flips nothing, so its flag is not registered
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PATTERNS-1:0] cand_flip;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -305,7 +307,7 @@ module imt_siso_cand (
 
   // Add or remove the correction in each metric
   // Pattern 0 flips nothing, so its metric is the reliability of its
-  // correction or zero.
+  // correction or zero, and its upper bits are not registered.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PATTERNS*METRIC_W-1:0] cand_metric;
   /* verilator lint_on UNUSEDSIGNAL */
