@@ -118,6 +118,18 @@ Widths
      - 0..31
      - 5
 
+Registers hold only the bits that can change. A list of the least reliable
+search that comes from a run of 4, 16 or 64 positions keeps the offset of
+each position inside its run (2, 4 or 6 bits), and the run index is put back
+from the wiring before the next merge. The flipped-reliability sum of a
+pattern of weight w is kept at the width of 31w (5 bits for one flip, 6 for
+two, 7 for three and four), and pattern 0 keeps no sum. The metric of
+pattern 0 is at most one reliability, so it is registered in 5 bits. The
+order matrix is registered without its diagonal, and the write-back flag is
+registered for the 16 correction slots only, since slots 0 to 3 always hold
+their position first. The pattern, least reliable and slot counts (4, 16 and
+20) are the ``IMT_SISO_*`` constants of ``imt_params.vh``.
+
 The two constant tables, the syndrome column of each position and the
 position of each syndrome, are generated into ``imt_code_tables.vh`` by
 ``scripts/gen_code_tables.py``. Entry 127 of the column table is zero, and
@@ -154,14 +166,19 @@ synthesis script described in ``tools/``, naming ``imt_siso_lane`` and
      - Worst setup slack (ps)
      - Slack with layout estimate (ps)
    * - imt_siso_lane
-     - 132,356
-     - 23,943
-     - 18,198
-     - +294
-     - +85
+     - 132,719
+     - 23,919
+     - 18,209
+     - +348
+     - +313
 
 The first slack is from ideal clocks and wires estimated by fan-out. The
 second adds the estimate of synthesis for wires, clock tree and port buffers.
+Synthesis reports no constant register in the lane. It still merges 40
+register bits with a twin that holds the same or the inverted value: the
+overall parity and correction flag of each pattern, which differ from those
+of pattern 0 only by the pattern weight, the top metric bit of each
+single-flip pattern, and the slot flag of pattern 0 at its own correction.
 The worst paths run from the alpha register through the slot multipliers of
 stage 13. The competitor metrics of stage 11 and the pattern syndromes of
 stage 5 come next. The per-position delay lines (y, reliability and C

@@ -165,10 +165,40 @@ design, 1500 random items                     1 to 3   passed, no mismatch
 design, 5000 random items                     11 to 14 passed, no mismatch
 design from a random start state, 300 items   7 and 8  passed, no mismatch
 Verilator build, 300 random items             1        passed
+narrowed registers, 1500 random items         1 and 2  passed, no mismatch
+narrowed registers, random start state        3        passed, no mismatch
 ============================================= ======== ====================
+
+The last two rows are the lane after its constant register bits were
+removed (chapter SISO lane pipeline, section Widths), run with
+``tools/sim.sh siso SEED``, and for seed 3 with ``SIM_RANDOM_INIT=imt_siso``.
 
 A run of 4,610 items covers about 10,400 cycles. Its time is dominated by the
 build, and it takes well under a minute in the simulator. In Verilator the
 build of imt_siso takes several minutes, and each call of randomize() costs
 about 40 ms, so a run of 1,500 random items spends over a minute in the
 solver.
+
+Planted faults
+--------------
+
+Four rows of the mutant table change a line of the lane, and ``make
+mutants`` runs each of them against this test at seed 1.
+
+===== ================================================= ======================
+row   fault                                             verdict
+===== ================================================= ======================
+M27   the slot decision takes AND in place of XOR       killed
+M28   a merge entry is ORed with its select             killed
+M29   a scattered slot is cleared with a narrower zero  survives, proved
+                                                        equivalent
+M30   a correction on a flipped position adds its       survives, waived
+      reliability to the metric
+===== ================================================= ======================
+
+M29 is proved equivalent by ``make equiv``. M30 cannot be killed. The
+pattern whose correction lands on one of its own flipped positions forms the
+same codeword as the pattern without that flip, which decodes with the
+correct metric and a lower index. That pattern is ahead of it in every
+decision and competitor search, so the inflated metric never wins. The
+equivalence holds only across the whole lane, which no proof covers.
