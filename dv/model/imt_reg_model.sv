@@ -20,6 +20,7 @@ class imt_reg_model;
   bit [3:0]  lock_count;
   bit [3:0]  unlock_count;
   bit [3:0]  fail_limit;
+  bit [6:0]  fail_dist;
   bit [4:0]  gain;
   bit [3:0]  floor_value;
   bit [14:0] erase_limit;
@@ -54,9 +55,10 @@ class imt_reg_model;
     lock_count = 3;
     unlock_count = 5;
     fail_limit = 4;
+    fail_dist = 4;
     gain = 8;
     floor_value = 1;
-    erase_limit = 2048;
+    erase_limit = 280;
     irq_mask = 0;
     for (int i = 0; i < 16; i++) begin
       mean_clip[i] = (8 + 2 * i > 31) ? 31 : 8 + 2 * i;
@@ -112,7 +114,7 @@ class imt_reg_model;
       12'h004: return ctrl[0];
       12'h008: return align[31:0];
       12'h00C: return align[63:32];
-      12'h010: return {12'd0, fail_limit, unlock_count, lock_count, 2'd0, threshold};
+      12'h010: return {5'd0, fail_dist, fail_limit, unlock_count, lock_count, 2'd0, threshold};
       12'h014: return {1'b0, erase_limit, 4'd0, floor_value, 3'd0, gain};
       12'h018: return -1;
       12'h01C: return -1;
@@ -145,6 +147,7 @@ class imt_reg_model;
         lock_count = (data[11:8] == 0) ? 1 : data[11:8];
         unlock_count = (data[15:12] == 0) ? 1 : data[15:12];
         fail_limit = data[19:16];
+        fail_dist = data[26:20];
       end
       12'h014: begin
         gain = data[4:0];

@@ -59,7 +59,7 @@ localparam integer IMT_SISO_PATTERNS  = 16;
 localparam integer IMT_SISO_SLOTS     = IMT_SISO_LRP + IMT_SISO_PATTERNS;
 
 // Receive pipeline timing (cycles)
-localparam integer IMT_FRM_DELAY      = 8;
+localparam integer IMT_FRM_DELAY      = 9;
 localparam integer IMT_FRM_SPLIT_MAX  = 4;
 localparam integer IMT_FRM_LOCK_LAT   = 4;
 localparam integer IMT_COND_DELAY     = 3;
