@@ -10,5 +10,8 @@ package imt_tb_pkg;
   `include "imt_rx_driver.sv"
   `include "imt_tx_source.sv"
   `include "imt_env.sv"
+  `include "imt_txn.sv"
+  `include "imt_cov.sv"
+  `include "imt_random.sv"
   `include "imt_test.sv"
 endpackage

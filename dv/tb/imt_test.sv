@@ -40,6 +40,7 @@ class imt_test;
       "top_smoke":   smoke();
       "top_noisy":   noisy();
       "top_random":  random_run();
+      "top_random_long": random_run();
       "top_corners": corners();
       "top_review":  review();
       "top_review2": review2();
@@ -650,73 +651,12 @@ class imt_test;
   endtask
 
   task random_run();
-    imt_stream st;
+    imt_random_test random;
     int blocks;
-    int event_cycle [$];
-    if (!$value$plusargs("blocks=%d", blocks)) blocks = 40;
-    st = new();
-    st.add_noise($urandom_range(0, 400));
-    for (int i = 0; i < blocks; i++) begin
-      imt_block_spec s;
-      int pick;
-      pick = $urandom_range(0, 9);
-      s = spec((pick < 4) ? imt_channel::sigma_of(4.5 + 0.25 * $urandom_range(0, 8)) : 0.0);
-      if (pick == 4) s.add_false_marker($urandom_range(1, 119), $urandom_range(0, 56));
-      if (pick == 5 || $urandom_range(0, 3) == 0) begin
-        s.erase_first.push_back($urandom_range(0, 16000));
-        s.erase_length.push_back($urandom_range(1, 300));
-      end
-      if (pick == 6) s.marker_flips = $urandom_range(9, 30);
-      void'(st.add_block(s));
-      if (pick == 7) void'(slip_after(st, st.block_start.size() - 1, $urandom_range(0, 1) ? -$urandom_range(1, 200) : $urandom_range(1, 200)));
-    end
-
-    // Valid gaps in bursts
-    for (int i = 0; i < blocks; i++) if ($urandom_range(0, 2) == 0) st.gap_before[$urandom_range(1, blocks * 102)] = $urandom_range(1, 6);
-    st.pack();
-    progress($sformatf("random stream of %0d blocks", blocks));
-    play(st);
-    env.src.enabled = 1;
-    env.src.underrun_percent = 1;
-
-    // Events at random cycles, some stacked on the same cycle as an erasure word
-    fork
-      begin
-        while (!env.rxd.finished()) begin
-          int pick;
-          env.wait_cycles($urandom_range(20, 400));
-          pick = $urandom_range(0, 9);
-          case (pick)
-            0, 1, 2: write(12'h100 + 4 * $urandom_range(0, 15), {19'd0, 5'($urandom_range(8, 24)), 3'd0, 5'($urandom_range(4, 31))});
-            3: write(12'h140 + 4 * $urandom_range(0, 4), $urandom_range(4, 16));
-            4: write(12'h160 + 4 * $urandom_range(0, 4), $urandom_range(4, 24));
-            5: write(12'h014, cond_value($urandom_range(5, 14), $urandom_range(0, 2), $urandom_range(200, 3000)));
-            6: write(12'h010, framer_value($urandom_range(6, 10), $urandom_range(1, 4), $urandom_range(1, 6), $urandom_range(0, 5)));
-            7: write(12'h004, $urandom_range(0, 1));
-            8: begin
-              int entry;
-              int at;
-              entry = env.rxd.next_entry + 6;
-              if (entry < st.entry_valid.size() && st.entry_valid[entry]) begin
-                st.entry_erase[entry] = st.entry_erase[entry] | 8'h01;
-                at = env.rxd.entry_cycle(entry);
-                void'(env.apb.post(1, 12'h100 + 4 * $urandom_range(0, 15), {19'd0, 5'd16, 3'd0, 5'($urandom_range(4, 31))}, at));
-                imt_cover::hit("table_write_with_erasure");
-                env.wait_cycles(10);
-              end
-            end
-            default: begin
-              int d;
-              d = $urandom_range(0, 2);
-              if (d != 1 || $urandom_range(0, 3) == 0) env.reset_pulse(d, $urandom_range(1, 5));
-            end
-          endcase
-        end
-      end
-    join
-    env.src.enabled = 0;
-    drain();
-    require_latency();
-    env.check_counters();
+    bit long_run;
+    long_run = name == "top_random_long";
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = long_run ? 300 : 40;
+    random = new(this);
+    random.run(blocks, long_run);
   endtask
 endclass
