@@ -99,6 +99,223 @@ holds at least one of its bits, so up to L + 38 positions are erased. The
 LLRs under the burst are random codes, as a real erasure carries no
 information.
 
+Constrained-random stimulus
+---------------------------
+
+``top_random`` and ``top_random_long`` draw every block and every event
+from transaction classes with ``rand`` fields and named constraint blocks
+(``dv/tb/imt_txn.sv``). The stream builder, the receive driver, the APB agent
+and the scoreboard are those of the directed tests, so the model predicts
+every output. An object is randomized once per block or per event, never per
+LLR, and the payload is filled in ``post_randomize``. Verilator solves about
+ten ``randomize()`` calls a second on a loaded machine and mishandles array
+size constraints, so no class constrains the size of an array. A field that
+carries ``dist`` is never the target of an equality in another block,
+because Verilator then reports the constraints as unsatisfiable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Constraint block
+     - Draws
+   * - imt_stream_txn
+     - noise_c, underrun_c
+     - 0 to 400 noise lanes before the first block, and transmit underruns
+       at 0 to 2 per 1,000 cycles
+   * - imt_block_txn
+     - snr_weight_c, snr_c
+     - Band clean (weight 5), high (6.0 to 7.0 dB, 2), mid (5.0 to 5.75 dB,
+       2) or low (4.25 to 4.75 dB, 1), Eb/N0 in steps of 0.25 dB
+   * -
+     - burst_count_c, burst_c
+     - 0 to 3 erasure bursts (weights 6, 4, 1, 1), each 1 to 384 bits long
+       and inside the block
+   * -
+     - gap_count_c, gap_c
+     - 0 to 3 valid gaps of 1 to 8 cycles at offsets inside the block
+   * -
+     - false_marker_weight_c, false_marker_c
+     - A copy of the alignment word in the payload (weight 1 in 10), at row
+       1 to 119 and column 0 to 56
+   * -
+     - marker_weight_c, marker_c
+     - Marker intact (weight 16), damaged (3, 1 to 5 sign flips, still a
+       match) or broken (1, 12 to 30 flips, a miss at any THRESHOLD the test
+       writes)
+   * -
+     - slip_weight_c, slip_c
+     - A slip of 1 to 200 lanes, dropped or inserted 8,000 lanes into the
+       block (weight 1 in 40)
+   * -
+     - cross_weight_c, crossed_c, cross_group_c, cross_marker_c
+     - The crossed mode, below
+   * -
+     - hunt_cross_weight_c, hunt_marker_weight_c, hunt_c
+     - While the framer is expected to hunt, no broken marker, no slip, and
+       no crossing other than match (weight 1 in 4)
+   * - imt_reg_txn
+     - group_c, index_c
+     - A table write (MEAN, ALPHA, BETA) or a setting write (CTRL, COND,
+       FRAMER, ALIGN_LO or ALIGN_HI) and its entry
+   * -
+     - table_c, cond_c, early_c, framer_c
+     - Clip bound 4 to 31, beta scale 8 to 24, alpha 4 to 16, beta 4 to 24,
+       GAIN 5 to 14, FLOOR 0 to 2, ERASE_LIMIT from half its reset value to
+       its reset value, early termination on (weight 7 in 8), THRESHOLD 6 to
+       10, LOCK_COUNT 1 to 4, UNLOCK_COUNT 1 to 6, FAIL_LIMIT 0 to 5 and
+       FAIL_DIST at its reset value
+   * - imt_event_txn
+     - kind_weight_c, delay_c, reset_c
+     - After 20 to 400 cycles, a table write (weight 5), a setting write
+       (3), a reset (1) or nothing (1). A reset pulls presetn, rx_rst_n or
+       tx_rst_n (weights 2, 1, 2) low for 1 to 5 cycles.
+
+The test follows the framer at its reset settings while it builds the
+stream, from the markers and slips it has drawn, and ignores resets and
+writes. Before each block it switches on either the locked weights or the
+hunting ones with ``constraint_mode``. A stream that breaks markers at the
+locked rate while the framer verifies rarely reaches lock again, so the
+hunting weights keep markers whole.
+
+ALIGN_LO and ALIGN_HI are written with their current value, because another
+word would stop every lock for the rest of the stream. The write still
+clears a candidate while the framer hunts. ERASE_LIMIT is never raised above
+its reset value, because a block with more erased positions than one burst
+of 256 bits can erase may decode to a wrong codeword whose syndromes are all
+zero.
+
+The crossed mode is a weighted field of the block transaction
+(``cross_mode``: none 8, miss 3, slip 1 and match 2 while the framer is
+expected to be locked). In the modes other than none, ``crossed_c`` picks
+one marker check and the test places three events
+on the cycle that accepts the word holding that marker's last bit: erase
+flags (``cross_erase``, never zero) on the word, and a table or setting write
+(``cross_group``, weights 2 and 1) timed to complete in that cycle. The erase
+flags leave the LLRs in place, so they do not change the marker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Marker check that takes the crossing
+   * - miss
+     - The block's own marker, broken, so a locked framer misses it
+   * - slip
+     - The 1st to 5th marker position of the old grid after a slip in the
+       block (weights 3, 1, 1, 1, 3), so the 5th is the loss of lock at the
+       default UNLOCK_COUNT
+   * - match
+     - The block's own marker, intact, so the framer matches, verifies or
+       acquires lock
+
+A crossing closer than 12 words to the previous one is dropped, and
+background writes and resets keep 60 cycles clear of the next crossing, so
+that every timed write completes in its cycle. The test prints each crossing
+and fails when none completed in its cycle. Whether the framer is locked at
+a crossing depends on the stream before it, so the lock event is measured by
+the covergroup below rather than assumed.
+
+Covergroups
+-----------
+
+The random tests sample four covergroups (``dv/tb/imt_cov.sv``). Crosses are
+plain crosses of whole coverpoints, because Verilator ignores ``binsof``.
+Verilator also returns 0 from ``get_coverage()``, so the tests count every
+bin themselves and print it as ``cover POINT.BIN: COUNT`` or ``cover
+CROSS.A.B.C: COUNT``, bins never hit included. A cross bin is named after
+the three bins it combines. The percentages that the simulator reports are printed on
+one ``covergroup`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled
+     - Coverpoint: bins
+   * - block_cg
+     - Once per block transaction
+     - snr_band: clean, high, mid, low. burst (longest burst): none,
+       short_burst (up to 64), up_to_256, past_256. marker: intact,
+       damaged, broken. slip: none, dropped, inserted. false_marker: none,
+       copy. gaps: 0, 1, 2, 3. cross_mode: none, miss, slip, match.
+   * - event_cg
+     - Once per event transaction
+     - event: table_write, setting_write, reset, idle. write_target: mean,
+       alpha, beta, ctrl, cond, framer, align (the printed counts include
+       the crossed writes).
+       reset_domain: presetn, rx_rst_n, tx_rst_n.
+   * - cycle_cg
+     - Every cycle, after the model has stepped
+     - erase (an accepted word with erase flags): none, flagged. lock (the
+       model's framer event, the most severe first): loss, acquire, miss,
+       verify_miss, match, none. write (an APB write completing without
+       ``pslverr``): table_write, setting, other, none.
+   * - release_cg
+     - Every block on ``rx_out``, from the status seen on the port
+     - snr_band of the block transaction that the block was framed on.
+       passes: p3, p4, p5, p6. clean: clean, flagged.
+
+The crosses are ``erase_lock_write`` (erase x lock x write, 48 bins) of
+``cycle_cg`` and ``band_passes_clean`` (snr_band x passes x clean, 32 bins)
+of ``release_cg``. A released block is traced to its transaction through the
+word that held its first bit. A block framed at no transaction's start, such
+as one on the old grid after a slip, is counted as
+``random_block_off_grid`` and not sampled.
+
+The runs below were made with ``tools/sim.sh TEST SEED`` on the seeds of
+``dv/tests.list``, top_random from a random start state of ``imt_top`` and
+top_random_long from the four-state start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Blocks built
+     - Blocks out
+     - Crossings in their cycle
+     - Cycles
+     - Result
+   * - top_random
+     - 1
+     - 40
+     - 30
+     - 15
+     - 4,948
+     - Pass
+   * - top_random
+     - 2
+     - 40
+     - 27
+     - 13
+     - 4,967
+     - Pass
+   * - top_random
+     - 3
+     - 40
+     - 27
+     - 15
+     - 4,734
+     - Pass
+   * - top_random_long
+     - 1
+     - 300
+     - 259
+     - 108
+     - 32,329
+     - Fail
+
+top_random_long hit every bin it requires. It fails because two blocks of
+the clean band are reported clean with payloads 20 and 16 bits away from the
+transmitted ones. Both sampled pass tables far from their reset values
+(alpha up to 16/16, beta up to 22), one carried a 153-bit burst over rows 125
+and 126, the other a broken marker and 123 erased positions. The model
+predicts the same status and payload, so the design follows the
+specification, and the test stays in the regression as a known issue until
+the specification settles the case. The run took about 6 minutes of wall
+time on the shared machine.
+
 Tests
 -----
 
@@ -118,9 +335,12 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
      - 36 blocks at 5.5 dB Eb/N0 (every block needs correction), each bit
        exact against the model in payload, status and cycle
    * - top_random
-     - SNR, erasure bursts, valid gaps, slips, false markers, marker
-       corruption, table and framer writes, and resets of each domain,
-       crossed at random with a table write timed on an erased word
+     - 40 blocks and their events drawn from the transaction classes below,
+       with crossed writes, each bit exact against the model in payload,
+       status and cycle
+   * - top_random_long
+     - The same with 300 blocks, so that rarer crossings and every reset
+       domain occur
    * - top_corners
      - A copy of the alignment word during acquisition, lock lost mid-block
        and regained at a new offset, tied reliabilities, the code -16, and a
@@ -212,10 +432,28 @@ fails when a point it requires was not hit.
      - top_resets
    * - counter_checked
      - top_regs
+   * - erase_lock_write.flagged.miss.table_write, burst.past_256, marker.broken, band_passes_clean.clean.p3.clean
+     - top_random, top_random_long
+   * - erase_lock_write.flagged.miss.setting, erase_lock_write.flagged.loss.table_write, erase_lock_write.flagged.loss.setting
+     - top_random_long
+   * - erase_lock_write.flagged.match.table_write, erase_lock_write.flagged.match.setting, erase_lock_write.flagged.acquire.table_write
+     - top_random_long
+   * - band_passes_clean.high.p3.clean, band_passes_clean.mid.p3.clean, band_passes_clean.mid.p6.flagged, band_passes_clean.low.p6.flagged
+     - top_random_long
+   * - slip.dropped, slip.inserted, false_marker.copy
+     - top_random_long
+   * - reset_domain.presetn, reset_domain.rx_rst_n, reset_domain.tx_rst_n
+     - top_random_long
 
-The points passes_3 to passes_6, frame_offset classes, clean_payload_sent,
-table_write_with_erasure and rx_reset_cuts_burst are counted and printed for
-every run.
+The points passes_3 to passes_6, frame_offset classes, clean_payload_sent
+and rx_reset_cuts_burst are counted and printed for every run. The random
+tests print every other bin of their covergroups and
+random_block_off_grid, and require none of them. Most cross bins with a
+write or an erase flag and no crossing occur only by chance. A setting write
+rarely meets the acquisition, because it has a third of the crossings.
+Passes 4 and 5 need a block that is nearly corrected after pass 3, which the
+bands reach only now and then. A clean block after six passes at the low
+band, or a flagged block after three passes, is rare too.
 
 Running
 -------

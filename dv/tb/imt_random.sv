@@ -183,6 +183,16 @@ class imt_random_test;
     return txn_at.exists(position) ? txn_at[position] : null;
   endfunction
 
+  function string settings_text(imt_rx_block b);
+    imt_rx_settings c;
+    c = b.settings;
+    return $sformatf({"block %0d sampled GAIN %0d, early %0d, mean entry %0d (clip %0d, scale %0d), alpha %0d %0d %0d %0d %0d, ",
+                      "beta %0d %0d %0d %0d %0d, erased %0d, mean %0d, passes %0d, corrected %0d"}, b.seq, c.gain, c.early,
+                     b.mean_entry, c.clip[b.mean_entry], c.scale[b.mean_entry], c.alpha[0], c.alpha[1], c.alpha[2],
+                     c.alpha[3], c.alpha[4], c.beta[0], c.beta[1], c.beta[2], c.beta[3], c.beta[4], b.erased, b.mean,
+                     b.passes, b.corrected);
+  endfunction
+
   // Sample the cycle after the environment has stepped the model
   task monitor();
     while (monitoring) begin
@@ -212,6 +222,8 @@ class imt_random_test;
           test.progress($sformatf("clean block %0d carries a payload never sent, %0d bits off %0s", b == null ? -1 : b.seq,
                                   t == null ? 0 : $countones(t.spec.payload ^ env.burst_payload),
                                   t == null ? "no transaction" : t.describe()));
+        if (env.vif.mon.rx_out_status[0] && !env.payload_seen.exists(imt_env::hash(env.burst_payload)) && b != null)
+          test.progress(settings_text(b));
         if (t == null) imt_cover::hit("random_block_off_grid");
         else if (passes >= 3 && passes <= 6) cov.sample_release(t.band, passes, env.vif.mon.rx_out_status[0]);
       end
@@ -272,7 +284,10 @@ class imt_random_test;
         if (!r.randomize()) randomize_failed("a write");
       end
       cov.sample_event(e, r);
-      if (r != null) test.write(r.address, r.data);
+      if (r != null) begin
+        test.progress($sformatf("write %0s", r.describe()));
+        test.write(r.address, r.data);
+      end
       if (e.kind == EVENT_RESET) begin
         test.progress($sformatf("%0s low for %0d cycles", e.domain_name(), e.reset_length));
         env.reset_pulse(e.domain, e.reset_length);

@@ -217,10 +217,11 @@ class imt_reg_txn;
   // Early termination stays on in most runs, so that blocks show every pass count
   constraint early_c { early dist {1 := 7, 0 := 1}; }
 
+  // ERASE_LIMIT stays at or below its reset value, above which erasures can hide a wrong codeword
   constraint cond_c {
     gain inside {[5:14]};
     floor_value inside {[0:2]};
-    erase_limit inside {[200:3000]};
+    erase_limit inside {[IMT_ERASE_LIM_DEFAULT / 2:IMT_ERASE_LIM_DEFAULT]};
   }
 
   // Keep the framer able to lock on the stream, and FAIL_DIST at its reset value
@@ -229,7 +230,7 @@ class imt_reg_txn;
     lock_count inside {[1:4]};
     unlock_count inside {[1:6]};
     fail_limit inside {[0:5]};
-    fail_dist == 16;
+    fail_dist == IMT_FAIL_DIST_DEFAULT;
   }
 
   // ALIGN is rewritten with its current value, because another word would stop every lock
