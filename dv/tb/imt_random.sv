@@ -14,7 +14,6 @@ class imt_random_test;
   imt_block_txn    txn_at [int];
   imt_block_txn    crossings [$];
   int              cross_entry [$];
-  int              cross_cycle [$];
   int              next_cross;
   int              crossings_on_time;
   int              crossings_late;
@@ -218,12 +217,14 @@ class imt_random_test;
         end
         passes = env.vif.mon.rx_out_status[8:6];
         t = (b != null) ? source_of(b) : null;
-        if (env.vif.mon.rx_out_status[0] && !env.payload_seen.exists(imt_env::hash(env.burst_payload)))
+
+        // Describe a clean block with a wrong payload, which the scoreboard fails
+        if (env.vif.mon.rx_out_status[0] && !env.payload_seen.exists(imt_env::hash(env.burst_payload))) begin
           test.progress($sformatf("clean block %0d carries a payload never sent, %0d bits off %0s", b == null ? -1 : b.seq,
                                   t == null ? 0 : $countones(t.spec.payload ^ env.burst_payload),
                                   t == null ? "no transaction" : t.describe()));
-        if (env.vif.mon.rx_out_status[0] && !env.payload_seen.exists(imt_env::hash(env.burst_payload)) && b != null)
-          test.progress(settings_text(b));
+          if (b != null) test.progress(settings_text(b));
+        end
         if (t == null) imt_cover::hit("random_block_off_grid");
         else if (passes >= 3 && passes <= 6) cov.sample_release(t.band, passes, env.vif.mon.rx_out_status[0]);
       end
@@ -237,7 +238,6 @@ class imt_random_test;
       imt_apb_request request;
       int at;
       at = env.rxd.entry_cycle(cross_entry[i]);
-      cross_cycle.push_back(at);
       next_cross = at;
       env.wait_until(at - 6);
       if (env.cycle > at - 4 || !env.domain_running[0]) begin
