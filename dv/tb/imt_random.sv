@@ -247,9 +247,10 @@ class imt_random_test;
       r = new();
       r.group = crossings[i].cross_group;
       r.align = env.regs.align;
+      r.at_cycle = at;
       if (!r.randomize()) randomize_failed("a crossed write");
       cov.sample_write(r);
-      request = env.apb.post(1, r.address, r.data, at);
+      request = env.apb.post(1, r.address, r.data, r.at_cycle);
       test.progress($sformatf("crossed %0s of block %0d: %0s with erase flags 0x%02h in cycle %0d",
                               crossings[i].cross_mode.name(), crossings[i].index, r.describe(),
                               crossings[i].cross_erase, at));

@@ -175,6 +175,7 @@ endclass
 
 // One register write: which register, its value, and for a timed write its cycle
 class imt_reg_txn;
+  // Set by the caller, with at_cycle -1 for an untimed write
   imt_write_group_e group;
   bit [63:0]        align;
   int               at_cycle = -1;
