@@ -109,9 +109,9 @@ and the scoreboard are those of the directed tests, so the model predicts
 every output. An object is randomized once per block or per event, never per
 LLR, and the payload is filled in ``post_randomize``. Verilator solves about
 ten ``randomize()`` calls a second on a loaded machine and mishandles array
-size constraints, so no class constrains the size of an array. A field that
-carries ``dist`` is never the target of an equality in another block,
-because Verilator then reports the constraints as unsatisfiable.
+size constraints, so no class constrains the size of an array. A ``dist`` and
+an equality never apply to one field at once, because Verilator then
+reports the constraints as unsatisfiable.
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +305,23 @@ top_random_long from the four-state start.
      - 108
      - 32,329
      - Fail
+
+top_random also builds and runs in Verilator with the options of the
+coverage script plus ``--coverage-user``, which the covergroups need::
+
+    verilator --binary --timing --assert --coverage-line --coverage-user \
+      --unroll-count 1024 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+      --top-module tb_top -f dv/flists/top_random.f -Mdir BUILD/obj -o tb_top -j 2 \
+      -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+    BUILD/obj/tb_top +verilator+seed+1 +seed=1 +test=top_random \
+      +verilator+error+limit+100 +verilator+coverage+file+BUILD/coverage.dat
+
+The lower optimization levels cut the build to about 15 minutes on the
+shared machine. Seed 1 passed in Verilator with 23 blocks out, 15 crossings
+in their cycle and 4,952 cycles in 19 s of wall time. Its stimulus differs
+from the same seed in the simulator, because the two solvers draw
+differently. The covergroup bins also appear in the coverage data file, and
+``get_inst_coverage()`` returned nonzero figures in that run.
 
 top_random_long hit every bin it requires. It fails because two blocks of
 the clean band are reported clean with payloads 20 and 16 bits away from the
