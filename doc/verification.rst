@@ -294,7 +294,7 @@ top_random_long from the four-state start.
    * - top_random
      - 3
      - 40
-     - 27
+     - 16
      - 15
      - 4,734
      - Pass
@@ -330,7 +330,7 @@ transmitted ones. Both sampled pass tables far from their reset values
 and 126, the other a broken marker and 123 erased positions. The model
 predicts the same status and payload, so the design follows the
 specification, and the test stays in the regression as a known issue until
-the specification settles the case. The run took about 6 minutes of wall
+the specification settles the case. The run took about 5 minutes of wall
 time on the shared machine.
 
 Tests
