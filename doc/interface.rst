@@ -311,6 +311,20 @@ and when these 16 positions carry a weight-16 codeword of the product code,
 the decoder cannot tell the two codewords apart. With the default limit such a
 block is flagged unless all its bursts together erase 280 positions or fewer.
 
+Pass tables
+~~~~~~~~~~~
+
+A position whose line has no competitor gets the full beta of its pass, also
+on a line whose decision is arbitrary because an erasure burst wiped its
+reliabilities. With raised ALPHA and BETA tables such lines can pull a block
+with one erasure burst onto a wrong codeword, which is then reported clean. On
+a clean channel at LLR magnitude 4 with one burst of 100 to 256 bits, the
+reset tables gave no wrong clean block in 150 blocks. Flat tables (the same
+alpha_m and beta_m on every pass) with alpha_m x beta_m below 160 in register
+units gave none in 40 blocks each, and flat tables at 160 or more gave up to
+22 in 40. You should keep the tables near their reset values. The run is
+``dv/py/table_margin.py`` on the bit-exact model, outside CI.
+
 Status word
 ~~~~~~~~~~~
 
