@@ -134,10 +134,14 @@ RTL curve
 point, in parallel. The test sends 200 random-payload blocks through the
 design's own transmitter and the testbench channel with the convention above
 (Q = 1, no erasures, gaps or slips, default registers) and compares every
-received payload with the transmitted one. The frame quality drop is turned
-off in this test (FAIL_LIMIT = 0), because its relocking loses blocks that the
-float model never loses. The testbench draws its own noise, so the RTL and
-the models see different noise samples.
+received payload with the transmitted one. The frame quality drop runs at its
+default settings. Near the threshold many blocks are uncorrectable, and the
+quality drop must still keep the true phase, so the test fails when it is
+left. Every framed block must come out once and in order as the transmitted
+block after the previous one, ``rx_lock`` must rise once and never fall, and
+the LOCK_LOSS counter and the lock-lost interrupt bit must stay 0. The
+testbench draws its own noise, so the RTL and the models see different noise
+samples.
 
 .. list-table:: Measured with ``make accuracy-rtl``, 200 blocks per point
    :header-rows: 1
@@ -171,4 +175,8 @@ the models see different noise samples.
      - 0
 
 The RTL crosses BER 1e-4 at 4.221 dB and the float model at 4.167 dB, a gap
-of 0.054 dB against the limit of 0.25 dB.
+of 0.054 dB against the limit of 0.25 dB. The figures were measured at the
+default settings, FAIL_DIST 4 and FAIL_LIMIT 4 included. At every point the
+framer stayed locked on the true phase, and all 208 framed blocks came out.
+With the quality drop turned off (FAIL_LIMIT = 0) the curve was the same,
+because the testbench's noise depends only on the seed of the point.

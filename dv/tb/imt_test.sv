@@ -323,9 +323,9 @@ class imt_test;
     require_latency();
   endtask
 
-  // Quality drop with LOCK_COUNT 1 on an all-zero payload locked at row 127, whose next marker is row 0 of the
-  // following block. The input is held so that the drop falls after word offset of the word holding the start of
-  // wrong-phase block 4, lead cycles before R, with hold idle cycles after it.
+  // Quality drop with LOCK_COUNT 1 on an all-zero payload locked at its row 127 copy, whose next marker is row 0 of
+  // the following block. The drop falls after the word that lies offset words past the start of wrong-phase block 4,
+  // which is accepted lead cycles before R and followed by hold idle cycles.
   task relock_case(int prefix, int offset, int lead, int hold);
     imt_stream st;
     int first_end_word;
@@ -398,7 +398,7 @@ class imt_test;
     relock_case(95, -1, 0, 3);
     relock_case(64, -1, 1, 4);
 
-    // Block 4 starts at lanes 96, 97, 120, 159 and 50 of the word before the drop or earlier
+    // Block 4 starts at lanes 96, 97, 120, 159 and 50 of the last word before the drop, or one or two words earlier
     prefixes = '{0, 1, 24, 63, 114};
     foreach (prefixes[i]) relock_case(prefixes[i], 0, 0, 0);
     for (int i = 1; i < 5; i++) relock_case(prefixes[i], 1, 0, 0);
