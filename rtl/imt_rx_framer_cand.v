@@ -45,13 +45,12 @@ module imt_rx_framer_cand (
   localparam [LANE_W-1:0] SOB_PREV_SHIFT = 8'd97;
   localparam [LANE_W-1:0] EOB_SHIFT = 8'd63;
 
-  // Shadow record sources
-  localparam integer REC_BOUND_FIRST = 0;
-  localparam integer REC_BOUND_SECOND = 1;
-  localparam integer REC_ANY_FIRST = 2;
-  localparam integer REC_ANY_SECOND = 3;
+  // Shadow record sources, in the bit order of record_sel: bound first, bound
+  // second, any first, any second
+  localparam integer SOURCES = 4;
 
   integer              offset;
+  integer              source;
 
   // Offsets whose block would start at or before the last framed bit
   wire    [  LANE_W:0] fired_limit = {1'b0, frm_eob_lane_q} + {1'b0, EOB_SHIFT};
@@ -70,19 +69,20 @@ module imt_rx_framer_cand (
   end
 
   // Merge the match recorded in the previous cycle into the shadow candidate
-  reg               frm_rec_en_q;
-  reg               frm_rec_found_q;
-  reg  [NEXT_W-1:0] frm_rec_next_q;
-  reg  [ LANES-1:0] frm_rec_above_q;
-  reg               rec_found;
-  reg  [NEXT_W-1:0] rec_next;
-  reg  [ LANES-1:0] rec_next_above;
-  wire              rec_late = frm_rec_en_q && frm_rec_found_q;
+  reg                       frm_rec_en_q;
+  reg  [       SOURCES-1:0] frm_rec_sel_q;
+  reg  [       SOURCES-1:0] frm_rec_found_q;
+  reg  [SOURCES*NEXT_W-1:0] frm_rec_next_q;
+  reg  [ SOURCES*LANES-1:0] frm_rec_above_q;
+  reg                       rec_held_found;
+  reg  [        NEXT_W-1:0] rec_held_next;
+  reg  [         LANES-1:0] rec_held_above;
+  wire                      rec_late = frm_rec_en_q && rec_held_found;
 
   assign shadow_in         = frm_shadow_q || rec_late;
-  assign shadow_cnt_in     = frm_shadow_q ? frm_shadow_cnt_q : frm_rec_next_q[LANE_W+:GRID_W];
-  assign shadow_off_in     = frm_shadow_q ? frm_shadow_off_q : frm_rec_next_q[LANE_W-1:0];
-  assign shadow_above_in   = frm_shadow_q ? frm_shadow_above_q : frm_rec_above_q;
+  assign shadow_cnt_in     = frm_shadow_q ? frm_shadow_cnt_q : rec_held_next[LANE_W+:GRID_W];
+  assign shadow_off_in     = frm_shadow_q ? frm_shadow_off_q : rec_held_next[LANE_W-1:0];
+  assign shadow_above_in   = frm_shadow_q ? frm_shadow_above_q : rec_held_above;
   // A settings write in the same word does not stop the shadow from being
   // taken. The lock count then decides: a verify is cleared by the write, and a
   // lock at once stands because the write arrives while locked.
@@ -180,34 +180,38 @@ module imt_rx_framer_cand (
   assign bound_first_next = take_shadow_early ? shadow_first_next : grid_first_next;
   assign bound_first_next_above = take_shadow_early ? shadow_first_next_above : grid_first_next_above;
 
-  // Record the selected match one cycle late, off the decision path
-  always @(*) begin
-    rec_found = (record_sel[REC_BOUND_FIRST] && bound_first)
-              || (record_sel[REC_BOUND_SECOND] && bound_second)
-              || (record_sel[REC_ANY_FIRST] && any_first)
-              || (record_sel[REC_ANY_SECOND] && any_second);
-    rec_next  = ({NEXT_W{record_sel[REC_BOUND_FIRST]}} & bound_first_next)
-              | ({NEXT_W{record_sel[REC_BOUND_SECOND]}} & bound_second_next)
-              | ({NEXT_W{record_sel[REC_ANY_FIRST]}} & any_first_next)
-              | ({NEXT_W{record_sel[REC_ANY_SECOND]}} & any_second_next);
-    rec_next_above = ({LANES{record_sel[REC_BOUND_FIRST]}} & bound_first_next_above)
-                   | ({LANES{record_sel[REC_BOUND_SECOND]}} & bound_second_next_above)
-                   | ({LANES{record_sel[REC_ANY_FIRST]}} & any_first_next_above)
-                   | ({LANES{record_sel[REC_ANY_SECOND]}} & any_second_next_above);
-  end
-
+  // Record every candidate and the select one cycle late, off the decision path
+  // The select comes from the lock decision at the end of the cycle, so the
+  // four sources are registered as they are and merged in the next cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frm_rec_en_q <= 1'b0;
+      frm_rec_en_q  <= 1'b0;
+      frm_rec_sel_q <= {SOURCES{1'b0}};
     end else begin
-      frm_rec_en_q <= record_en;
+      frm_rec_en_q  <= record_en;
+      frm_rec_sel_q <= record_sel;
     end
   end
 
   always @(posedge clk) begin
-    frm_rec_found_q <= rec_found;
-    frm_rec_next_q  <= rec_next;
-    frm_rec_above_q <= rec_next_above;
+    frm_rec_found_q <= {any_second, any_first, bound_second, bound_first};
+    frm_rec_next_q <= {any_second_next, any_first_next, bound_second_next, bound_first_next};
+    frm_rec_above_q <= {
+      any_second_next_above, any_first_next_above, bound_second_next_above, bound_first_next_above
+    };
+  end
+
+  // Merge the recorded sources
+  always @(*) begin
+    rec_held_found = |(frm_rec_sel_q & frm_rec_found_q);
+    rec_held_next  = {NEXT_W{1'b0}};
+    rec_held_above = {LANES{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      rec_held_next = rec_held_next
+          | ({NEXT_W{frm_rec_sel_q[source]}} & frm_rec_next_q[source*NEXT_W+:NEXT_W]);
+      rec_held_above = rec_held_above
+          | ({LANES{frm_rec_sel_q[source]}} & frm_rec_above_q[source*LANES+:LANES]);
+    end
   end
 
 endmodule
