@@ -1,0 +1,1 @@
+rtl/macros/fakeram7_64x256.v

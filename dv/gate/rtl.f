@@ -1,0 +1,1 @@
+-f rtl/imt_top.f
