@@ -63,3 +63,14 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include dv/mutants/equiv/equiv.mk
+
+# Gate-level runs of the synthesized top level, outside CI
+GATE_NETLIST ?= $(BUILD_DIR)/synth/imt_top/netlist.v
+
+.PHONY: gate
+
+gate:
+	@echo "gate: top_smoke and the start from X on $(GATE_NETLIST), and the start from X on the RTL"
+	$(GATE_SIM) top_smoke $(GATE_NETLIST)
+	$(GATE_SIM) xstart $(GATE_NETLIST)
+	$(GATE_SIM) xstart rtl
