@@ -324,3 +324,169 @@ violations of ``imt_blk_ibuf`` lie between the data input ports and the macro
 data pins. Hold repair stopped at its buffer limit of 20% of the instances,
 which is small in a unit that is nearly all macros. The other units have not
 been laid out yet.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the full design is simulated at zero delay, with
+the platform's cell models and their timing checks turned off. Every
+``fakeram7_64x256`` instance keeps the project's own simulation model. The
+simulator runs in four states, so every flop of the netlist starts unknown
+(x) and only the resets can make it known. You run the gate-level tests after
+``make synth`` with::
+
+    make gate
+
+The target runs the three tests below and stops at the first one that fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Design
+     - Testbench
+   * - top_smoke
+     - netlist of ``imt_top``
+     - ``tb_top`` with ``+test=top_smoke``
+   * - xstart
+     - netlist of ``imt_top``
+     - ``tb_xstart``
+   * - xstart
+     - RTL
+     - ``tb_xstart``
+
+A test fails when the netlist is missing, when it is older than a source that
+synthesis read, when the simulator reports an error or runs past 1,800 s,
+or when its log has no ``TEST PASSED`` line. The logs are written to
+``build/gate/TEST.DESIGN/``. Set ``GATE_NETLIST`` to run another netlist of
+``imt_top``. The simulator commands are described in ``tools/README.rst``.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+top_smoke runs on the netlist with the testbench, reference model and port
+checks of the RTL run (chapter "Verification plan", section "Tests"). The
+bound checkers are left out, because they reach into unit internals that the
+flat netlist does not keep. Their package is still compiled, since the
+testbench sets its startup hold.
+
+Start from X
+~~~~~~~~~~~~
+
+``tb_xstart`` holds the three reset pins low from time 0 and releases them
+one at a time, so that each domain is checked from its own first running
+cycle. Cycle n ends with rising edge n, counted from 0. By the rules of the
+interface specification (section "Resets") every domain is in reset from
+cycle 2, and a pin sampled high at the edge ending cycle j lets its domain run
+from cycle j + 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin
+     - Sampled high in cycle
+     - Domain runs from cycle
+     - Outputs checked
+   * - presetn
+     - 20
+     - 22
+     - irq, pready, pslverr
+   * - rx_rst_n
+     - 27
+     - 29
+     - rx_out_valid, rx_out_sob, rx_out_eob, rx_lock
+   * - tx_rst_n
+     - 34
+     - 36
+     - tx_in_ready, tx_in_eob, tx_out_valid
+
+One concurrent assertion for each output checks at the falling edge of every
+cycle, from the first running cycle of its domain to cycle 1,600, that the
+output is neither x nor z. While a domain is in reset, further assertions
+check that pready, rx_out_valid, rx_lock, tx_in_ready and tx_out_valid are
+held at 0, as the specification states.
+
+The inputs keep every path moving. From the first running cycle of the
+register domain the APB writes all ones to IRQ_MASK, then reads ID, an
+unmapped address, STATUS and IRQ_STATUS in turn. The transmitter is offered a
+random payload word in every cycle, with tx_in_sob on word 0 of each block,
+and its coded stream is looped back to the receiver as clean LLRs of +4 and
+-4. Within the 1,600 cycles the receiver locks and puts out nine blocks, and
+irq rises with the lock. The test also fails when no transmitted block,
+received block, lock, irq rise or ``pslverr`` was seen, because a path that
+never moved would only show its reset values.
+
+To show that the check can fail, a copy of the netlist was made outside the
+repository with the reset pin of the flop ``u_regs.irq_status_q[2]`` (the
+sticky bit of uncorrectable blocks) tied high, and run with
+``tools/gate_sim.sh xstart COPY``. The test failed as it should: irq was x
+from cycle 25, two cycles after the IRQ_MASK write, to cycle 253, when the
+lock set bit 0 of IRQ_STATUS, and 229 assertions failed.
+
+Results
+~~~~~~~
+
+The simulator's speed and memory on a netlist were first estimated with
+units: top_smoke ran with the netlists of ``imt_regs`` and ``imt_tx`` in
+place of their RTL, then with all eight SISO lanes as netlists too. These runs
+used file lists that were not kept. Their figures showed that the full design
+would run in minutes, so the full netlist is run instead of a mix of units
+and RTL.
+
+.. list-table:: Estimate with unit netlists in the RTL top level (top_smoke)
+   :header-rows: 1
+
+   * - Netlists in place of RTL
+     - Netlist cells
+     - Wall time (s)
+     - Peak memory (MB)
+   * - None, with the bound checkers
+     - 0
+     - 8.9
+     - 502
+   * - ``imt_regs`` and ``imt_tx``
+     - 22,606
+     - 5.9
+     - 373
+   * - ``imt_regs``, ``imt_tx`` and ``imt_siso_lane`` (8 instances)
+     - 1,081,454
+     - 8.4
+     - 1,373
+
+The netlist was synthesized with ``make synth`` at ``SYNTH_THREADS=3`` from
+commit 9c37166. Synthesis took 351 s of wall time and 7,122 MB of peak
+memory, and gave 2,809,839 cells, 644,653 of them flops, and 12 macros. The
+figures below were measured by ``make gate`` on a shared 8-core machine
+running other jobs, so the times are upper bounds.
+
+.. list-table:: Gate-level tests (``make gate``)
+   :header-rows: 1
+
+   * - Test
+     - Design
+     - Cycles
+     - Wall time (s)
+     - Peak memory (MB)
+     - Result
+   * - top_smoke
+     - netlist
+     - 1,411
+     - 80
+     - 3,961
+     - passed
+   * - xstart
+     - netlist
+     - 1,600
+     - 110
+     - 3,936
+     - passed
+   * - xstart
+     - RTL
+     - 1,600
+     - 2.9
+     - 275
+     - passed
+
+Only top_smoke and xstart have been run on the netlist. The netlist was not
+annotated with delays, the routed netlists of the units have not been
+simulated, and no netlist run started from a random two-state value.
