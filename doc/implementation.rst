@@ -472,19 +472,19 @@ running other jobs, so the times are upper bounds.
      - netlist
      - 1,411
      - 80
-     - 3,961
+     - 4,056
      - passed
    * - xstart
      - netlist
      - 1,600
      - 110
-     - 3,936
+     - 4,030
      - passed
    * - xstart
      - RTL
      - 1,600
      - 2.9
-     - 275
+     - 282
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
