@@ -332,7 +332,7 @@ The synthesized netlist of the full design is simulated at zero delay, with
 the platform's cell models and their timing checks turned off. Every
 ``fakeram7_64x256`` instance keeps the project's own simulation model. The
 simulator runs in four states, so every flop of the netlist starts unknown
-(x) and only the resets can make it known. You run the gate-level tests after
+(x). You run the gate-level tests after
 ``make synth`` with::
 
     make gate
