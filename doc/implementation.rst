@@ -329,8 +329,10 @@ Gate-level simulation
 ---------------------
 
 The synthesized netlist of the full design is simulated at zero delay, with
-the platform's cell models and their timing checks turned off. Every
-``fakeram7_64x256`` instance keeps the project's own simulation model. The
+the platform's cell models and their timing checks turned off. The netlist
+is one flat module that holds every unit, the reset synchronizers and the RAM
+wrappers, and only the ``fakeram7_64x256`` instances keep the project's own
+simulation model. The
 simulator runs in four states, so every flop of the netlist starts unknown
 (x). You run the gate-level tests after
 ``make synth`` with::
