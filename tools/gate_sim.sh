@@ -31,12 +31,17 @@ else
   [ -s "$design" ] || fail "no netlist $design (run make synth first)"
   grep -q '^module imt_top' "$design" || fail "$design holds no module imt_top"
 
-  # Refuse a netlist older than the sources it was synthesized from
+  # Refuse a netlist older than the sources and include files it was synthesized from
   sources=$(dirname "$design")/sources.f
   if [ -f "$sources" ]; then
-    while read -r source; do
-      case "$source" in +incdir+*) continue ;; esac
-      [ "$source" -nt "$design" ] && fail "$source is newer than the netlist (run make synth again)"
+    while read -r entry; do
+      case "$entry" in
+        +incdir+*) set -- "${entry#+incdir+}"/* ;;
+        *) set -- "$entry" ;;
+      esac
+      for source in "$@"; do
+        [ "$source" -nt "$design" ] && fail "$source is newer than the netlist (run make synth again)"
+      done
     done < "$sources"
   fi
 
