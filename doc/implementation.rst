@@ -332,10 +332,9 @@ The synthesized netlist of the full design is simulated at zero delay, with
 the platform's cell models and their timing checks turned off. The netlist
 is one flat module that holds every unit, the reset synchronizers and the RAM
 wrappers, and only the ``fakeram7_64x256`` instances keep the project's own
-simulation model. The
-simulator runs in four states, so every flop of the netlist starts unknown
-(x). You run the gate-level tests after
-``make synth`` with::
+simulation model. The simulator runs in four states, so every flop of the
+netlist starts unknown (x). You run the gate-level tests after ``make synth``
+with::
 
     make gate
 
@@ -418,8 +417,8 @@ irq rises with the lock. The test also fails when no transmitted block,
 received block, lock, irq rise or ``pslverr`` was seen, because a path that
 never moved would only show its reset values.
 
-To show that the check can fail, a copy of the netlist was made outside the
-repository with the reset pin of the flop ``u_regs.irq_status_q[2]`` (the
+To show that the check can fail, a copy of the netlist of commit 9c37166 was
+made outside the repository with the reset pin of the flop ``u_regs.irq_status_q[2]`` (the
 sticky bit of uncorrectable blocks) tied high, and run with
 ``tools/gate_sim.sh xstart COPY``. The test failed as it should: irq was x
 from cycle 25, two cycles after the IRQ_MASK write, to cycle 253, when the
@@ -429,11 +428,11 @@ Results
 ~~~~~~~
 
 The simulator's speed and memory on a netlist were first estimated with
-units: top_smoke ran with the netlists of ``imt_regs`` and ``imt_tx`` in
-place of their RTL, then with all eight SISO lanes as netlists too. These runs
-used file lists that were not kept. Their figures showed that the full design
-would run in minutes, so the full netlist is run instead of a mix of units
-and RTL.
+units of commit 9c37166: top_smoke ran with the netlists of ``imt_regs`` and
+``imt_tx`` in place of their RTL, then with all eight SISO lanes as netlists
+too. These runs called the simulator directly on file lists that were not
+kept. Their figures showed that the full design would run in minutes, so
+the full netlist is run instead of a mix of units and RTL.
 
 .. list-table:: Estimate with unit netlists in the RTL top level (top_smoke)
    :header-rows: 1
@@ -456,9 +455,9 @@ and RTL.
      - 1,373
 
 The netlist was synthesized with ``make synth`` at ``SYNTH_THREADS=3`` from
-commit 9c37166. Synthesis took 351 s of wall time and 7,122 MB of peak
-memory, and gave 2,809,839 cells, 644,653 of them flops, and 12 macros. The
-figures below were measured by ``make gate`` on a shared 8-core machine
+commit cab74ef. Synthesis took 502 s and 7,369 MB of peak memory, and gave
+2,819,856 cells, 646,144 of them flops, and 12 macros. The figures below were
+measured by ``make gate`` on the same commit, on a shared 8-core machine
 running other jobs, so the times are upper bounds.
 
 .. list-table:: Gate-level tests (``make gate``)
@@ -473,20 +472,20 @@ running other jobs, so the times are upper bounds.
    * - top_smoke
      - netlist
      - 1,411
-     - 80
-     - 4,056
+     - 98
+     - 4,213
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 110
-     - 4,030
+     - 101
+     - 3,984
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 2.9
-     - 282
+     - 4.5
+     - 333
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
