@@ -418,9 +418,9 @@ received block, lock, irq rise or ``pslverr`` was seen, because a path that
 never moved would only show its reset values.
 
 To show that the check can fail, a copy of the netlist of commit 9c37166 was
-made outside the repository with the reset pin of the flop ``u_regs.irq_status_q[2]`` (the
-sticky bit of uncorrectable blocks) tied high, and run with
-``tools/gate_sim.sh xstart COPY``. The test failed as it should: irq was x
+made outside the repository with the reset pin of the flop
+``u_regs.irq_status_q[2]`` (the sticky bit of uncorrectable blocks) tied
+high, and run with ``tools/gate_sim.sh xstart COPY``. The test failed as it should: irq was x
 from cycle 25, two cycles after the IRQ_MASK write, to cycle 253, when the
 lock set bit 0 of IRQ_STATUS, and 229 assertions failed.
 
