@@ -455,8 +455,8 @@ the full netlist is run instead of a mix of units and RTL.
      - 1,373
 
 The netlist was synthesized with ``make synth`` at ``SYNTH_THREADS=3`` from
-commit cab74ef. Synthesis took 502 s and 7,369 MB of peak memory, and gave
-2,819,856 cells, 646,144 of them flops, and 12 macros. The figures below were
+commit c826a8f. Synthesis took 547 s and 7,046 MB of peak memory, and gave
+2,816,033 cells, 646,144 of them flops, and 12 macros. The figures below were
 measured by ``make gate`` on the same commit, on a shared 8-core machine
 running other jobs, so the times are upper bounds.
 
@@ -472,20 +472,20 @@ running other jobs, so the times are upper bounds.
    * - top_smoke
      - netlist
      - 1,411
-     - 98
-     - 4,213
+     - 107
+     - 4,069
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 101
-     - 3,984
+     - 106
+     - 4,022
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 4.5
-     - 333
+     - 4.7
+     - 281
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
