@@ -417,7 +417,7 @@ irq rises with the lock. The test also fails when no transmitted block,
 received block, lock, irq rise or ``pslverr`` was seen, because a path that
 never moved would only show its reset values.
 
-To show that the check can fail, a copy of the netlist of commit 9c37166 was
+To show that the check can fail, a copy of the netlist of commit c826a8f was
 made outside the repository with the reset pin of the flop
 ``u_regs.irq_status_q[2]`` (the sticky bit of uncorrectable blocks) tied
 high, and run with ``tools/gate_sim.sh xstart COPY``. The test failed as it should: irq was x
