@@ -91,51 +91,93 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized twice with ``make synth`` on 8 threads, and
-every unit alone with ``tools/synth_top.sh UNIT LIST`` on 4 threads. The
-machine was running other jobs at a load of 30 to 60 on 8 cores during these
-runs, so the runtimes are upper bounds. A negative slack is a failing path,
-and such paths are fixed in the RTL, never by relaxing the clock.
+The full design was synthesized five times with ``make synth``, the first
+two on 8 threads and the last three on 4, 4 and 6 threads, and every unit
+alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
+running other jobs at a load of 30 to 60 on 8 cores during these runs, so the
+runtimes are upper bounds. A negative slack is a failing path, and such paths
+are fixed in the RTL, never by relaxing the clock.
 
 .. list-table:: Full design (``make synth``)
    :header-rows: 1
 
    * - Figure
-     - First run
-     - Second run
-   * - Worst slack
-     - -225.3 ps
-     - -103.2 ps
-   * - TNS
-     - -8,728.8 ps over 91 endpoints
-     - -2,145.8 ps over 43 endpoints
-   * - Layout estimate
-     - -91 ps
-     - +5 ps
+     - Run 1
+     - Run 2
+     - Run 3
+     - Run 4
+     - Run 5 (release)
+   * - Worst slack (ps)
+     - -225.3
+     - -103.2
+     - +23.3
+     - -71.5
+     - +183.7
+   * - TNS (ps)
+     - -8,728.8 over 91 endpoints
+     - -2,145.8 over 43 endpoints
+     - 0
+     - -354.9 over 7 endpoints
+     - 0
+   * - Layout estimate (ps)
+     - -91
+     - +5
+     - +22
+     - +29
+     - +10
    * - Cells
      - 2,806,247
      - 2,808,848
+     - 2,816,910
+     - 2,820,220
+     - 2,813,123
    * - Flops
      - 644,198
      - 644,589
+     - 645,967
+     - 645,952
+     - 646,468
    * - Macros
-     - 12 (``fakeram7_64x256``)
      - 12
-   * - Area
-     - 425,852.6 um²
-     - 426,231.8 um²
-   * - Runtime
-     - 880 s wall clock
-     - 588 s wall clock
-   * - Peak memory
-     - 7,277 MB
-     - 7,706 MB
+     - 12
+     - 12
+     - 12
+     - 12
+   * - Area (um²)
+     - 425,852.6
+     - 426,231.8
+     - 427,183.2
+     - 427,564.6
+     - 427,078.3
+   * - Runtime (s)
+     - 880
+     - 588
+     - 756
+     - 917
+     - 837
+   * - Peak memory (MB)
+     - 7,277
+     - 7,706
+     - 7,278
+     - 7,238
+     - 7,555
 
-The first run failed in ``imt_llr_cond``. Its lane masks are now registered
-one stage earlier and its group sums are adder trees, and no conditioner
-endpoint fails in the second run. The second run still misses the clock by
-103 ps, with every failing endpoint in ``imt_rx_framer``. This miss is listed
-among the known issues of the README.
+The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
+``imt_llr_cond``, whose lane masks were then registered one stage earlier and
+whose group sums became adder trees. Run 2 failed in ``imt_rx_framer``, from
+the tracked grid offset through the 160-offset search and the lock decision to
+the block-start lane of the delay line. For run 3 the framer registers its
+block marks one cycle later and encodes the block-start lane in that extra
+stage, so the framer delay became 9 cycles, and its search bounds are held as
+160-bit thermometers instead of offsets. Run 4 followed the framer's split
+into modules, the shadow-candidate fix for a settings write in the word of a
+quality drop, and a single search above the held or recorded shadow bound. It
+failed from the shadow flag through the 2:1 select of the shadow bound, the
+search and the record select, which comes from the lock decision at the end of
+the cycle. For run 5 the four record sources and the select are registered as
+they are and merged after the register, so the late select no longer reaches
+a 160-bit multiplexer. Run 5 is the release design. Its worst path runs from
+the shadow flag to the grid thermometer of the lock module.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -148,12 +190,12 @@ among the known issues of the README.
      - Flops
      - Area (um²)
    * - imt_rx_framer
-     - -4.7
-     - -4.7
-     - 66
-     - 53,519
-     - 8,954
-     - n/a
+     - 256.0
+     - 0
+     - 91
+     - 57,917
+     - 10,268
+     - 8,292.7
    * - imt_llr_cond
      - 269.1
      - 0
@@ -169,12 +211,12 @@ among the known issues of the README.
      - 1,821
      - 2,558.6
    * - imt_siso_lane
-     - 381.4
+     - 347.6
      - 0
-     - 202
-     - 132,768
-     - 23,934
-     - 18,239.2
+     - 313
+     - 132,719
+     - 23,919
+     - 18,209
    * - imt_blk_bank
      - 126.6
      - 0
@@ -211,8 +253,12 @@ among the known issues of the README.
      - 1,110
      - 712.4
 
-The framer and conditioner rows were measured after their rework and their
-area was not recorded. The area of ``imt_blk_ibuf`` is nearly all its ten
+The framer row was measured after its split and before its record sources
+were registered for run 5. The SISO lane row was measured after its constant
+register bits were removed. The rows of ``imt_iter_ctl``, ``imt_out`` and
+``imt_regs`` are from before the FAIL_DIST field was added, and the
+conditioner's area was not recorded. The layout section below gives the
+synthesis figures of every unit at its layout. The area of ``imt_blk_ibuf`` is nearly all its ten
 macros. The estimates of ``imt_blk_bank`` and ``imt_iter_ctl`` are set by
 paths from an input port to an output port or a register, which carry the
 port budget on both sides.
@@ -227,24 +273,17 @@ Failing paths
      - Start point
      - End point
      - Slack (ps)
-   * - Full design, second run
+   * - Full design, run 2
      - ``u_rx_framer.frm_grid_off_q``, also ``frm_rec_next_q``
      - ``u_rx_framer.dl_sob_lane`` stages 4 to 8 and ``frm_eob_cnt_q``, 43
        endpoints
      - -103.2
-   * - ``imt_rx_framer`` alone, after rework
-     - ``frm_grid_off_q``
-     - ``frm_eob_cnt_q``, 1 endpoint
-     - -4.7
+   * - Full design, run 4
+     - ``u_rx_framer.u_lock.frm_shadow_q``
+     - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
+     - -71.5
 
-The framer path runs from the tracked grid offset through the 160-lane search
-for the first match above it, the lock decision and the encoding of the block
-start lane into the marks of the delay line, in one cycle. The rework moved
-the quality-drop select behind the search and applies the lock rules on the
-one-hot search result, which took the unit alone from -88.9 ps to -4.7 ps,
-but the full design builds the search deeper. The fix that remains is to
-register the one-hot search result and encode the lane a cycle later, which
-needs one more delay-line stage and so a framer delay of 9 cycles.
+Run 5 has no failing path. The fixes are described under "Results".
 
 Equivalence
 -----------
