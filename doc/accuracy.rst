@@ -151,32 +151,31 @@ samples.
      - RTL BER
    * - 3.8
      - 7.56e-3
-     - 9.92e-3
+     - 9.82e-3
    * - 3.9
      - 3.51e-3
-     - 5.62e-3
+     - 5.59e-3
    * - 4.0
      - 1.64e-3
-     - 2.45e-3
+     - 2.49e-3
    * - 4.1
      - 4.92e-4
-     - 6.89e-4
+     - 7.18e-4
    * - 4.2
      - 4.64e-5
-     - 1.57e-4
+     - 1.45e-4
    * - 4.3
      - 8.37e-6
-     - 1.85e-5
+     - 1.95e-5
    * - 4.4
      - 0
-     - 1.40e-6
+     - 3.49e-6
    * - 4.5
      - 0
      - 0
 
-The RTL crosses BER 1e-4 at 4.221 dB and the float model at 4.167 dB, a gap
-of 0.054 dB against the limit of 0.25 dB. The figures were measured at the
+The RTL crosses BER 1e-4 at 4.219 dB and the float model at 4.167 dB, a gap
+of 0.051 dB against the limit of 0.25 dB. The figures were measured at the
 default settings, FAIL_DIST 4 and FAIL_LIMIT 4 included. At every point the
-framer stayed locked on the true phase, and all 208 framed blocks came out.
-With the quality drop turned off (FAIL_LIMIT = 0) the curve was the same,
-because the testbench's noise depends only on the seed of the point.
+framer stayed locked on the true phase from its first lock, and all 208
+framed blocks came out in order.
