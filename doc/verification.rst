@@ -557,8 +557,40 @@ the bound checkers also fail at the first clock edge, before the reset pins
 have passed the synchronizers, so the simulator exits with an error although
 the testbench reports none.
 
-In top_review2 every start row ended on the true phase. Row 0 needed no
-quality drop, rows 9 to 117 needed three and row 126 needed one.
+The table above was measured before the quality drop counted blocks by the
+distance of the decoded alignment field. The tests below were run again on
+seed 1 from the four-state start, with FAIL_DIST at its reset value of 4 and
+the framer delay of 9 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Result
+   * - top_smoke, top_corners, top_review2, top_regs
+     - 1,411, 2,679, 6,857, 3,633
+     - Pass
+   * - top_fail_dist
+     - 5,931
+     - Pass, 4 drops at FAIL_DIST 0 and 3 at FAIL_DIST 2
+   * - top_fail_off
+     - 4,640
+     - Pass
+   * - top_relock
+     - 30,131
+     - Pass, all 23 cases
+
+The all-zero tests top_zero_rows3 to top_zero_rows5 (start rows 48 to 95,
+about 64,400 cycles each) were run on the same version and pass.
+top_zero_rows0 to top_zero_rows2 and top_zero_rows7 passed on the version
+before the FAIL_DIST rule and the 9-cycle framer delay, and top_zero_mag4
+passed with the FAIL_DIST rule and the 8-cycle framer delay. These have not
+been run on this version. A start at row 0 needed no quality drop, rows 1 to
+120 needed three, rows 121 to 124 two and rows 125 to 127 one, and a start
+row takes about 3,700 cycles.
+
+The 2,000-block runs below were measured before the FAIL_DIST rule.
 
 .. list-table::
    :header-rows: 1
