@@ -581,8 +581,9 @@ the framer delay of 9 cycles.
      - 30,131
      - Pass, all 23 cases
 
-The all-zero tests top_zero_rows3 to top_zero_rows5 (start rows 48 to 95,
-about 64,400 cycles each) were run on the same version and pass.
+The all-zero tests top_zero_rows3 to top_zero_rows6 (start rows 48 to 111,
+about 64,000 cycles each) were run on the same version and pass, and
+top_relock also passes from a random start state of ``imt_top``.
 top_zero_rows0 to top_zero_rows2 and top_zero_rows7 passed on the version
 before the FAIL_DIST rule and the 9-cycle framer delay, and top_zero_mag4
 passed with the FAIL_DIST rule and the 8-cycle framer delay. These have not
