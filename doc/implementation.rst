@@ -493,13 +493,13 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The netlist was synthesized with ``make synth`` at ``SYNTH_THREADS=3`` from
-commit c826a8f. Synthesis took 547 s and 7,046 MB of peak memory, and gave
-2,816,033 cells, 646,144 of them flops, and 12 macros. The figures below were
-measured by ``make gate`` on the same commit, on a shared 8-core machine
-running other jobs, so the times are upper bounds.
+The release netlist is that of run 5 of ``make synth`` (section "Results"),
+2,813,123 cells of which 646,468 are flops, and 12 macros. The figures below
+were measured by ``make gate`` on it, on a shared 8-core machine running
+other jobs, so the times are upper bounds. An earlier netlist, before the
+framer's record sources were registered, passed the same three tests.
 
-.. list-table:: Gate-level tests (``make gate``)
+.. list-table:: Gate-level tests (``make gate``, release netlist)
    :header-rows: 1
 
    * - Test
@@ -511,20 +511,20 @@ running other jobs, so the times are upper bounds.
    * - top_smoke
      - netlist
      - 1,411
-     - 107
-     - 4,069
+     - 41
+     - 4,042
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 106
-     - 4,022
+     - 46
+     - 3,957
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 4.7
-     - 281
+     - 2.0
+     - 341
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
