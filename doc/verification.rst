@@ -581,13 +581,13 @@ the framer delay of 9 cycles.
      - 30,131
      - Pass, all 23 cases
 
-The all-zero tests top_zero_rows3 to top_zero_rows6 (start rows 48 to 111,
-about 64,000 cycles each) were run on the same version and pass, and
-top_relock also passes from a random start state of ``imt_top``.
-top_zero_rows0 to top_zero_rows2 and top_zero_rows7 passed on the version
-before the FAIL_DIST rule and the 9-cycle framer delay, and top_zero_mag4
-passed with the FAIL_DIST rule and the 8-cycle framer delay. These have not
-been run on this version. A start at row 0 needed no quality drop, rows 1 to
+The all-zero tests top_zero_rows0 and top_zero_rows3 to top_zero_rows6
+(start rows 0 to 15 and 48 to 111, about 64,000 cycles each) and
+top_zero_mag4 were run on the same version and pass, and top_relock and
+top_fail_off also pass from a random start state of ``imt_top``.
+top_zero_rows1, top_zero_rows2 and top_zero_rows7 passed on the version
+before the FAIL_DIST rule and the 9-cycle framer delay and have not been run
+on this version. A start at row 0 needed no quality drop, rows 1 to
 120 needed three, rows 121 to 124 two and rows 125 to 127 one, and a start
 row takes about 3,700 cycles.
 
