@@ -85,8 +85,9 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        matching marker drop lock, and the hunt restarts at the next match
        after the rejected block's start. Which blocks count was changed by
        R3-1.
-     - ``top_review2`` (every ninth starting row), ``top_zero_rows0`` to
-       ``top_zero_rows7`` (all 128 rows), ``framer``
+     - ``top_zero_rows0`` to ``top_zero_rows7`` (all 128 rows at LLR
+       magnitude 15), ``top_zero_mag4`` (every ninth row at magnitude 4),
+       ``framer``
    * - R2-2
      - A framer already hunting kept the alignment word it captured, so a
        word programmed after power-up was never found.
