@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
-# Equivalence of a synthesized unit
+# Equivalence of a synthesized or routed unit
 #
-# Usage: tools/equiv_unit.sh UNIT FILE_LIST
+# Usage: tools/equiv_unit.sh UNIT FILE_LIST [NETLIST]
+# Without NETLIST the unit is synthesized and its netlist proved. With NETLIST
+# (a routed netlist) the synthesis that the layout started from is reused for
+# the reference and the hints.
 
 set -euo pipefail
 
-unit=${1:?usage: tools/equiv_unit.sh UNIT FILE_LIST}
-file_list=${2:?usage: tools/equiv_unit.sh UNIT FILE_LIST}
+usage="usage: tools/equiv_unit.sh UNIT FILE_LIST [NETLIST]"
+unit=${1:?$usage}
+file_list=${2:?$usage}
+candidate=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 
@@ -24,8 +29,18 @@ fail() {
 }
 
 # Synthesize with the inner stages
-echo "eqcheck: $unit: synthesis with stages"
-SYNTH_STAGES=1 tools/synth_top.sh "$unit" "$file_list"
+if [ -z "$candidate" ]; then
+  echo "eqcheck: $unit: synthesis with stages"
+  SYNTH_STAGES=1 tools/synth_top.sh "$unit" "$file_list"
+  candidate=$synth_dir/netlist.v
+  kind=synthesized
+  work_base=$BUILD_DIR/eqcheck
+else
+  [ -s "$candidate" ] || fail "no netlist $candidate"
+  echo "eqcheck: $unit: routed netlist $candidate"
+  kind=routed
+  work_base=$BUILD_DIR/eqcheck/routed
+fi
 for file in netlist.v sources.f libs.txt; do
   [ -s "$synth_dir/$file" ] || fail "synthesis left no $file"
 done
@@ -33,11 +48,11 @@ done
 
 # Stage the inputs one folder below the working folder
 # The checker refuses symbolic links and inputs in its own working folder.
-mkdir -p "$BUILD_DIR/eqcheck"
-work=$(realpath "$BUILD_DIR/eqcheck")/$unit
+mkdir -p "$work_base"
+work=$(realpath "$work_base")/$unit
 rm -rf "$work"
 mkdir -p "$work/in/lib"
-cp "$synth_dir/netlist.v" "$work/in/net.v"
+cp "$candidate" "$work/in/net.v"
 cp -r "$synth_dir/stages" "$work/in/stages"
 job_libs=()
 while read -r lib; do
@@ -108,12 +123,13 @@ runtime=$(( $(date +%s) - start ))
 tail -5 "$work/eqcheck.out"
 {
   echo "unit                 $unit"
+  echo "netlist              $kind"
   echo "exit_code            $status"
   echo "golden_x             $golden_x"
   echo "runtime_s            $runtime"
 } > "$work/summary.txt"
 case $status in
-  0) echo "eqcheck: $unit: equivalent in $runtime s" ;;
+  0) echo "eqcheck: $unit: $kind netlist equivalent in $runtime s" ;;
   1) fail "not equivalent, see $work/eqcheck.out" ;;
   2) fail "no answer within the budget, see $work/eqcheck.out" ;;
   *) fail "checker exited with $status, see $work/eqcheck.out" ;;

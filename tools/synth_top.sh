@@ -117,7 +117,10 @@ runtime=$(( $(date +%s) - start ))
 grep -E '^(ERROR|Warning)' "$out_dir/run.log" || true
 [ "$status" -eq 0 ] || { tail -20 "$out_dir/run.log"; fail "synthesis exited with $status"; }
 # Refuse constraints that did not apply, since a port left untimed passes silently
-if grep -q 'SDC-00[0-9]' "$out_dir/run.log"; then
+# The note on -reference_pin is kept out: with ideal clocks the clock at a
+# register pin is the clock at its port, which is what the constraint means.
+if grep 'SDC-00[0-9]' "$out_dir/run.log" |
+   grep -vq 'SDC-002\].*-reference_pin is read as the clock at that pin'; then
   fail "constraints in $sdc did not all apply"
 fi
 [ -s "$out_dir/netlist.v" ] || fail "no netlist written"
@@ -127,10 +130,15 @@ awk -v dir="$out_dir" '
   /^@@section / { name = $2; next }
   name != "" && name != "end" { print > (dir "/" name ".rpt") }
 ' "$out_dir/run.log"
+# A unit with no logic on any timed path, such as a lone macro, gets no
+# estimate, and FLOW-040 says so
+no_logic=0
+grep -q 'FLOW-040\].*no timed path has logic on it' "$out_dir/run.log" && no_logic=1
 for section in results estimate paths cells; do
+  [ "$section" = estimate ] && [ "$no_logic" -eq 1 ] && continue
   [ -s "$out_dir/$section.rpt" ] || fail "report section $section is missing"
 done
-touch "$out_dir/endpoints.rpt"
+touch "$out_dir/endpoints.rpt" "$out_dir/estimate.rpt"
 
 # Parse the figures
 field() {
@@ -149,6 +157,7 @@ peak=$(awk '$1 == "peak" && $2 == "memory" { print $3 }' "$out_dir/results.rpt")
 # by kind and its first path is not always the worst one
 est=$(sed -nE 's/.*FLOW-040\].*clock of [0-9.]+ ps is (met with ([0-9.]+) ps to spare|missed by ([0-9.]+) ps).*/\2 -\3/p' \
   "$out_dir/run.log" | tail -1 | awk '{ print ($1 == "-" ? $2 : $1) }')
+[ "$no_logic" -eq 1 ] && [ -z "$est" ] && est=n/a
 [ -n "$est" ] || fail "no layout estimate (FLOW-040) in the log"
 macros=$(grep -c "^ *$macro " "$out_dir/netlist.v" || true)
 failing=$(grep -c '^Endpoint' "$out_dir/endpoints.rpt" || true)

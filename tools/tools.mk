@@ -5,3 +5,4 @@ ELAB_CMD      = gatesyn lint --top imt_top --rules chip --no-latches \
                 --blackbox fakeram7_64x256 -f rtl/imt_top.f
 SYNTH_TOP    := tools/synth_top.sh
 MUTANT_RUN   := tools/mutant_run.sh
+PNR_UNIT     := tools/pnr_unit.sh
