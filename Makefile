@@ -11,6 +11,10 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 LINT_TOPS := imt_top imt_siso_lane imt_blk_bank
+
+# Layout units, small to large, with the framer and output unit last
+PNR_UNITS ?= imt_ram_sp imt_blk_ibuf imt_regs imt_tx imt_iter_ctl imt_llr_cond \
+             imt_blk_bank imt_siso_lane imt_rx_framer imt_out
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
                  +incdir+rtl/include rtl/imt_lint.vlt
 
@@ -52,6 +56,16 @@ mutants:
 
 synth:
 	$(SYNTH_TOP)
+
+pnr:
+	@echo "pnr: layout of $(PNR_UNITS)"
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_UNIT) $$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py --build-dir $(BUILD_DIR) \
+	  --output $(BUILD_DIR)/pnr/summary.txt $(PNR_UNITS) || status=1; \
+	exit $$status
 
 accuracy:
 	@mkdir -p $(BUILD_DIR)/accuracy

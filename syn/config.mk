@@ -19,6 +19,9 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Report setup and hold at each corner
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr/corner_report.tcl
+
 # Macros
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*

@@ -18,11 +18,26 @@ set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set data_outputs [all_outputs]
 
+# Pick a register clock pin as the port reference
+# Every data port is driven or captured by a register of another unit on the
+# same clock tree, so port delays count from the clock at a register of this
+# one. Counted from the clk port instead, an input launches a whole tree
+# early, and hold repair pads every input path by the insertion delay.
+# Before the tree is built the reference is ideal, as the clk port is.
+set register_clock_pins {}
+foreach pin [all_registers -clock_pins] {
+  lappend register_clock_pins [get_full_name $pin]
+}
+set port_reference {}
+if {[llength $register_clock_pins] > 0} {
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]]
+}
+
 # Constrain inputs and outputs
-set_input_delay -clock clk -max $port_max_delay $data_inputs
-set_input_delay -clock clk -min $input_min_delay $data_inputs
-set_output_delay -clock clk -max $port_max_delay $data_outputs
-set_output_delay -clock clk -min $output_min_delay $data_outputs
+set_input_delay -clock clk {*}$port_reference -max $port_max_delay $data_inputs
+set_input_delay -clock clk {*}$port_reference -min $input_min_delay $data_inputs
+set_output_delay -clock clk {*}$port_reference -max $port_max_delay $data_outputs
+set_output_delay -clock clk {*}$port_reference -min $output_min_delay $data_outputs
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
