@@ -10,7 +10,9 @@ module imt_rel_props_checker (
     input logic [1:0] rel_next
 );
 
-  localparam int REL_DELAY = 301;
+  `include "imt_params.vh"
+
+  localparam int REL_DELAY = IMT_L_REL - IMT_OUT_REL_LAT - IMT_FRM_DELAY - IMT_COND_DELAY;
   localparam int BLK_MIN_GAP = 102;
 
   logic eob_parity;
@@ -258,7 +260,7 @@ module imt_regs_props_checker (
     input logic [ 31:0] prdata,
     input logic         pready,
     input logic         pslverr,
-    input logic [316:0] cfg_all,
+    input logic [323:0] cfg_all,
     input logic         cfg_framer_write,
     input logic [  5:0] irq_status_q,
     input logic [  5:0] irq_mask_q,
@@ -373,6 +375,7 @@ bind imt_regs imt_regs_props_checker u_regs_props_checker (
       cfg_lock_count,
       cfg_unlock_count,
       cfg_fail_limit,
+      cfg_fail_dist,
       cfg_gain,
       cfg_floor,
       cfg_erase_limit,
