@@ -8,3 +8,8 @@ UNIT_FILE_LIST = rtl/imt_frontend.f
 
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
+
+# Aim hold repair 5 ps past zero
+# Repair times hold on estimated wires, and the framer before its split into
+# sub-modules ended with three flops failing hold by up to 0.53 ps at BC.
+export HOLD_SLACK_MARGIN = 5
