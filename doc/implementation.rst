@@ -58,6 +58,8 @@ every unit alone, because it finds the clock and the data ports by name.
      - 750 ps maximum, 50 ps minimum
    * - Output delay, every output
      - 750 ps maximum, -25 ps minimum
+   * - Port reference
+     - The clock pin of the first register of the unit, by name
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -68,6 +70,17 @@ rest to the wire between two blocks. Inside a unit the same budget applies to
 ports that the full design drives straight from a register, so a unit run is
 pessimistic at its ports. Failing paths that start or end at a unit port are
 therefore judged in the full design.
+
+The port delays count from the clock at a register clock pin of the unit
+(``-reference_pin``), not from the ``clk`` port. In the full design every
+data port of a unit is driven or captured by a register of a neighbouring
+unit on the same clock tree, so its data launches one insertion delay after
+the clock edge at the port. Counted from the ``clk`` port, an input would
+launch a whole tree early. In the input buffer that showed as 2,150 hold
+violations between the data inputs and the macro data pins, because hold
+repair padded every input path by the insertion delay and stopped at its
+buffer limit. Before the clock tree is built the reference pin is ideal, like
+the port, so synthesis sees the same constraints as before.
 
 Timing exceptions
 -----------------
@@ -246,6 +259,241 @@ but the full design builds the search deeper. The fix that remains is to
 register the one-hot search result and encode the lane a cycle later, which
 needs one more delay-line stage and so a framer delay of 9 cycles.
 
+Layout
+------
+
+Layout runs synthesis and then the stock OpenROAD flow, through the router,
+on one unit at a time, with ``syn/config.mk``, the unit's own settings in
+``syn/pnr/`` and the constraints above. You lay out every unit and get the
+table of results with::
+
+    make pnr
+
+``PNR_UNITS`` picks the units (``make pnr PNR_UNITS=imt_regs`` lays out one).
+The results of a unit go to ``build/pnr/UNIT/`` and the table to
+``build/pnr/summary.txt``. The units are run from small to large, and every
+unit is run even when an earlier one fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stands for
+   * - ``imt_ram_sp``
+     - One slot of the output buffer. The buffer has no module of its own, and
+       each of its two slots is an instance of the RAM wrapper at its default
+       size of 64 x 256, which is one macro.
+   * - ``imt_blk_ibuf``
+     - The input buffer with its ten macros and the load engine
+   * - ``imt_regs``, ``imt_tx``, ``imt_iter_ctl``, ``imt_llr_cond``
+     - The unit whole
+   * - ``imt_blk_bank``
+     - One working-block bank, of which each working block has 16
+   * - ``imt_siso_lane``
+     - One SISO lane, of which ``imt_siso`` has 8
+   * - ``imt_rx_framer``, ``imt_out``
+     - The unit whole
+
+A unit passes when all of the following hold:
+
+* Every net with two or more pins has a routed wire.
+* The detailed router ends with no violation.
+* Setup and hold each show no negative slack and no failing endpoint at the
+  slow corner (WC) and at the fast corner (BC), over every path group. These
+  figures come from a report that the flow writes after its final report
+  (``syn/pnr/corner_report.tcl``), because the final report gives each slack
+  as the worst over both corners.
+* The routed netlist is proved equal to the RTL (see Equivalence).
+
+A missing report, a figure that cannot be read or a checker that did not
+finish fails the unit, and ``make pnr`` fails when any unit fails.
+
+Results
+~~~~~~~
+
+.. list-table:: Layout results (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Routing violations
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Area (um²)
+     - Equivalent
+     - Result
+     - Layout (s)
+     - Proof (s)
+   * - ``imt_ram_sp``
+     - 1,114
+     - 1
+     - 0
+     - 1,427.6
+     - 60.6
+     - 1,452.9
+     - 19.9
+     - 1,611.3
+     - yes
+     - passed
+     - 101
+     - 2
+   * - ``imt_blk_ibuf``
+     - 9,016
+     - 10
+     - 0
+     - 1,051.1
+     - 22.7
+     - 1,369.9
+     - 2.6
+     - 16,119.5
+     - yes
+     - passed
+     - 175
+     - 3
+   * - ``imt_regs``
+     - 5,563
+     - 0
+     - 0
+     - 641.4
+     - 18.8
+     - 790.2
+     - 21.6
+     - 786.6
+     - yes
+     - passed
+     - 92
+     - 5
+   * - ``imt_tx``
+     - 20,801
+     - 0
+     - 0
+     - 764.6
+     - 35.8
+     - 857.7
+     - 9.2
+     - 2,915.4
+     - yes
+     - passed
+     - 141
+     - 13
+   * - ``imt_iter_ctl``
+     - 22,823
+     - 0
+     - 0
+     - 351.4
+     - 42.0
+     - 1,029.4
+     - 9.9
+     - 2,811.4
+     - yes
+     - passed
+     - 92
+     - 22
+   * - ``imt_llr_cond``
+     - 24,436
+     - 0
+     - 0
+     - 651.3
+     - 13.3
+     - 1,187.3
+     - 0.3
+     - 3,070.9
+     - yes
+     - passed
+     - 131
+     - 40
+   * - ``imt_blk_bank``
+     - 53,913
+     - 0
+     - 0
+     - 332.9
+     - 59.2
+     - 645.4
+     - 21.4
+     - 7,494.0
+     - yes
+     - passed
+     - 211
+     - 17
+   * - ``imt_siso_lane``
+     - 150,991
+     - 0
+     - 0
+     - 1,215.4
+     - 22.7
+     - 1,468.9
+     - 10.5
+     - 19,507.8
+     - yes
+     - passed
+     - 827
+     - 167
+   * - ``imt_rx_framer``
+     - 71,671
+     - 0
+     - 0
+     - 464.2
+     - 6.7
+     - 1,100.6
+     - 4.3
+     - 9,351.2
+     - yes
+     - passed
+     - 355
+     - 109
+   * - ``imt_out``
+     - 16,306
+     - 0
+     - 0
+     - 1,358.9
+     - 18.6
+     - 1,540.7
+     - 7.8
+     - 2,079.3
+     - yes
+     - passed
+     - 100
+     - 11
+
+Slacks are in ps. Cells are the standard cells of the routed unit, with the
+tap cells, port buffers and clock tree and without the fill cells. Area is
+that of all instances, macros included. The figures are from the last layout
+of each unit, run with the steps of ``make pnr`` (``tools/pnr_unit.sh UNIT``)
+on 4 threads, and the table was printed by ``scripts/pnr_report.py``, the last
+step of ``make pnr``. The machine was shared with other jobs, so the runtimes
+are upper bounds.
+
+Hold repair added buffers in every unit with registers, most of them in the
+input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
+buffers sit in front of the macro data pins. The macro needs 50 ps of hold,
+and with the hold uncertainty of 20 ps that is more than the minimum input
+delay of 50 ps and the port buffer give, so the repair pads the paths that
+miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
+routing). Before the port delays were counted from a register clock pin, the
+same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
+needed 13,811 hold buffers after its clock tree (in a run that was stopped
+there), against 1,348 in all with the reference pin.
+
+The layouts of ``imt_siso_lane`` and ``imt_rx_framer`` in the table are of
+the sources before the latest rework of the SISO lane's candidate, reliability
+and extrinsic stages and of the framer's candidate module, which arrived while
+the layouts ran. The other units' sources have not changed since their layout,
+but for new constants in the parameter include that they do not use. The
+framer before its split into sub-modules was laid out once and failed hold at
+BC by up to 0.53 ps at three delay-line flops, so the framer settings now aim
+hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer passed
+at its first layout with that setting.
+
+The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
+reference of its RTL holds a constant x, so the proof lets the netlist take
+any value there. The other proofs ran with ``golden_x: free``.
+
+A copy of the routed ``imt_regs`` netlist with one AND gate changed into an OR
+gate was reported not equivalent (exit 1) by the same proof.
+
 Equivalence
 -----------
 
@@ -262,7 +510,14 @@ must act like one of the RTL, and the netlist must agree with the RTL
 whatever value an unknown in the RTL takes. The run passes only when the
 checker exits with 0.
 
-.. list-table::
+Given a third argument, the script proves that netlist instead and reuses the
+synthesis that the layout started from for the reference and the hints.
+``make pnr`` proves the routed netlist (``6_final.v``) of every unit this way
+after its layout, and the Equivalent column of the layout results gives the
+outcome. The routed netlist holds the clock tree, the hold and port buffers
+and the cells that repair resized or rebuilt, and no fill or tap cells.
+
+.. list-table:: Synthesized netlists
    :header-rows: 1
 
    * - Unit
@@ -279,48 +534,6 @@ checker exits with 0.
      - 24
 
 A copy of the ``imt_regs`` netlist with one AND gate changed into an OR gate
-was reported not equivalent, with that gate named as the fault. Only the
-synthesized netlists of these two units have been proved so far. The routed
-netlists and the other units have not been checked.
-
-Layout
-------
-
-Layout runs the OpenROAD flow on the synthesized netlist of one unit, with
-``syn/config.mk``, the unit's settings in ``syn/pnr/`` and the constraints
-above. The units are the repeated sub-modules ``imt_siso_lane`` (one SISO
-lane) and ``imt_blk_bank`` (one working-block bank), the input buffer
-``imt_blk_ibuf`` with its ten SRAM macros, and the smaller units whole:
-``imt_rx_framer``, ``imt_llr_cond``, ``imt_iter_ctl``, ``imt_out``, ``imt_tx``
-and ``imt_regs``. Setup is checked at the slow corner (WC) and hold at the
-fast corner (BC). You lay out one unit with::
-
-    tools/pnr_unit.sh imt_regs
-
-The run passes only when routing ends with no violation and the final report
-shows no negative setup or hold slack and no violation at either corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Routing violations
-     - Setup slack at WC (ps)
-     - Hold slack at BC (ps)
-     - Result
-   * - imt_regs
-     - 0
-     - 318.2
-     - 18.9
-     - passed
-   * - imt_blk_ibuf
-     - 0
-     - 1,104.7
-     - -133.8
-     - failed, 2,150 hold violations
-
-The ``imt_regs`` layout was run on an earlier version of the unit. The hold
-violations of ``imt_blk_ibuf`` lie between the data input ports and the macro
-data pins. Hold repair stopped at its buffer limit of 20% of the instances,
-which is small in a unit that is nearly all macros. The other units have not
-been laid out yet.
+was reported not equivalent, with that gate named as the fault. The
+synthesized netlists of the other units have not been proved on their own.
+Their routed netlists have, as the layout results show.
