@@ -432,18 +432,18 @@ Results
      - 827
      - 167
    * - ``imt_rx_framer``
-     - 71,671
+     - 67,951
      - 0
      - 0
-     - 464.2
-     - 6.7
-     - 1,100.6
-     - 4.3
-     - 9,351.2
+     - 519.9
+     - 10.8
+     - 1,123.9
+     - 4.5
+     - 9,030.3
      - yes
      - passed
-     - 355
-     - 109
+     - 310
+     - 123
    * - ``imt_out``
      - 16,306
      - 0
@@ -477,15 +477,15 @@ same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
 needed 13,811 hold buffers after its clock tree (in a run that was stopped
 there), against 1,348 in all with the reference pin.
 
-The layouts of ``imt_siso_lane`` and ``imt_rx_framer`` in the table are of
-the sources before the latest rework of the SISO lane's candidate, reliability
-and extrinsic stages and of the framer's candidate module, which arrived while
-the layouts ran. The other units' sources have not changed since their layout,
-but for new constants in the parameter include that they do not use. The
-framer before its split into sub-modules was laid out once and failed hold at
-BC by up to 0.53 ps at three delay-line flops, so the framer settings now aim
-hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer passed
-at its first layout with that setting.
+The layout of ``imt_siso_lane`` in the table is of the sources before the
+latest rework of the lane's candidate, reliability and extrinsic stages, which
+arrived while the layouts ran. The other units' sources have not changed
+since their layout, but for new constants in the parameter include that they
+do not use. The framer before its split into sub-modules was laid out once
+and failed hold at BC by up to 0.53 ps at three delay-line flops, so the
+framer settings now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``).
+The split framer passed with that setting, before and after the rework of its
+candidate module.
 
 The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
 reference of its RTL holds a constant x, so the proof lets the netlist take
