@@ -419,18 +419,18 @@ Results
      - 211
      - 17
    * - ``imt_siso_lane``
-     - 150,991
+     - 152,600
      - 0
      - 0
-     - 1,215.4
-     - 22.7
-     - 1,468.9
+     - 1,234.7
      - 10.5
-     - 19,507.8
+     - 1,477.4
+     - 9.3
+     - 19,566.3
      - yes
      - passed
-     - 827
-     - 167
+     - 659
+     - 56
    * - ``imt_rx_framer``
      - 67,951
      - 0
@@ -475,13 +475,12 @@ miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
 routing). Before the port delays were counted from a register clock pin, the
 same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
 needed 13,811 hold buffers after its clock tree (in a run that was stopped
-there), against 1,348 in all with the reference pin.
+there), against 1,415 in all with the reference pin.
 
-The layout of ``imt_siso_lane`` in the table is of the sources before the
-latest rework of the lane's candidate, reliability and extrinsic stages, which
-arrived while the layouts ran. The other units' sources have not changed
-since their layout, but for new constants in the parameter include that they
-do not use. The framer before its split into sub-modules was laid out once
+The SISO lane and the framer were laid out again after the latest rework of
+the lane's candidate, reliability and extrinsic stages and of the framer's
+candidate module. The other units' sources have not changed since their
+layout, but for new constants in the parameter include that they do not use. The framer before its split into sub-modules was laid out once
 and failed hold at BC by up to 0.53 ps at three delay-line flops, so the
 framer settings now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``).
 The split framer passed with that setting, before and after the rework of its
