@@ -6,3 +6,4 @@ ELAB_CMD      = gatesyn lint --top imt_top --rules chip --no-latches \
 SYNTH_TOP    := tools/synth_top.sh
 MUTANT_RUN   := tools/mutant_run.sh
 PNR_UNIT     := tools/pnr_unit.sh
+GATE_SIM     := tools/gate_sim.sh
