@@ -71,13 +71,12 @@ module imt_rx_framer_cand (
   // Merge the match recorded in the previous cycle into the shadow candidate
   reg                       frm_rec_en_q;
   reg  [       SOURCES-1:0] frm_rec_sel_q;
-  reg  [       SOURCES-1:0] frm_rec_found_q;
+  reg                       frm_rec_found_q;
   reg  [SOURCES*NEXT_W-1:0] frm_rec_next_q;
   reg  [ SOURCES*LANES-1:0] frm_rec_above_q;
-  reg                       rec_held_found;
   reg  [        NEXT_W-1:0] rec_held_next;
   reg  [         LANES-1:0] rec_held_above;
-  wire                      rec_late = frm_rec_en_q && rec_held_found;
+  wire                      rec_late = frm_rec_en_q && frm_rec_found_q;
 
   assign shadow_in         = frm_shadow_q || rec_late;
   assign shadow_cnt_in     = frm_shadow_q ? frm_shadow_cnt_q : rec_held_next[LANE_W+:GRID_W];
@@ -180,9 +179,10 @@ module imt_rx_framer_cand (
   assign bound_first_next = take_shadow_early ? shadow_first_next : grid_first_next;
   assign bound_first_next_above = take_shadow_early ? shadow_first_next_above : grid_first_next_above;
 
-  // Record every candidate and the select one cycle late, off the decision path
-  // The select comes from the lock decision at the end of the cycle, so the
-  // four sources are registered as they are and merged in the next cycle.
+  // Record the selected match one cycle late, off the decision path
+  // The select comes from the lock decision at the end of the cycle, so only
+  // the found flag is merged before the register. The wide sources are
+  // registered as they are and merged in the next cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frm_rec_en_q  <= 1'b0;
@@ -194,7 +194,7 @@ module imt_rx_framer_cand (
   end
 
   always @(posedge clk) begin
-    frm_rec_found_q <= {any_second, any_first, bound_second, bound_first};
+    frm_rec_found_q <= |(record_sel &{any_second, any_first, bound_second, bound_first});
     frm_rec_next_q <= {any_second_next, any_first_next, bound_second_next, bound_first_next};
     frm_rec_above_q <= {
       any_second_next_above, any_first_next_above, bound_second_next_above, bound_first_next_above
@@ -203,7 +203,6 @@ module imt_rx_framer_cand (
 
   // Merge the recorded sources
   always @(*) begin
-    rec_held_found = |(frm_rec_sel_q & frm_rec_found_q);
     rec_held_next  = {NEXT_W{1'b0}};
     rec_held_above = {LANES{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
