@@ -629,6 +629,29 @@ module tb_iter_ctl;
 
   int reset_epoch;
 
+  // Output-buffer writes, keyed by the cycle that samples them
+  typedef struct {
+    bit         slot;
+    bit [5:0]   addr;
+    bit [255:0] data;
+    int         epoch;
+  } obuf_write_t;
+
+  obuf_write_t obuf_write_plan[int];
+
+  // Drive the planned writes from this process alone, because the readout pairs overlap in time
+  always @(posedge clk) begin
+    if (obuf_write_plan.exists(cycle + 1) && obuf_write_plan[cycle+1].epoch == reset_epoch) begin
+      obuf_wr_en   <= 1'b1;
+      obuf_wr_slot <= obuf_write_plan[cycle+1].slot;
+      obuf_wr_addr <= obuf_write_plan[cycle+1].addr;
+      obuf_wr_data <= obuf_write_plan[cycle+1].data;
+    end else begin
+      obuf_wr_en <= 1'b0;
+    end
+    if (obuf_write_plan.exists(cycle + 1)) obuf_write_plan.delete(cycle + 1);
+  end
+
   // Compare one returned pair, then put its information bits into the output buffer
   task automatic check_pair(int b, int m, int k, int epoch);
     @(negedge clk);
@@ -645,15 +668,13 @@ module tb_iter_ctl;
       end
     end
     if (k < 60) begin
-      repeat (OUT_WR_LAT) @(posedge clk);
-      if (epoch != reset_epoch) return;
       obuf_written[b][k] = {16'd0, ro_rd_dec[247:128], ro_rd_dec[119:0]};
-      obuf_wr_en   <= 1'b1;
-      obuf_wr_slot <= b[0];
-      obuf_wr_addr <= 6'(k);
-      obuf_wr_data <= obuf_written[b][k];
-      @(posedge clk);
-      obuf_wr_en <= 1'b0;
+      obuf_write_plan[cycle+OUT_WR_LAT] = '{
+          slot: b[0],
+          addr: 6'(k),
+          data: obuf_written[b][k],
+          epoch: epoch
+      };
     end
   endtask
 
@@ -662,18 +683,21 @@ module tb_iter_ctl;
     int epoch;
     m = blk[b].passes;
     epoch = reset_epoch;
+
+    // Write the enable once per read burst, because Verilator can keep the earlier of two writes
+    // made in one step of a timed loop
+    ro_rd_en  <= 1'b1;
+    ro_rd_ctx <= b[0];
     for (int k = 0; k < 64; k++) begin
-      ro_rd_en   <= 1'b1;
-      ro_rd_ctx  <= b[0];
       ro_rd_pair <= 6'(k);
       @(posedge clk);
-      ro_rd_en <= 1'b0;
-      if (epoch != reset_epoch) return;
+      if (epoch != reset_epoch) break;
       fork
         automatic int kk = k;
         check_pair(b, m, kk, epoch);
       join_none
     end
+    ro_rd_en <= 1'b0;
   endtask
 
   // Read the slot over the release window, the last word OUT_RD_LAST after word 0 is due
@@ -704,8 +728,8 @@ module tb_iter_ctl;
     rst_n <= 1'b0;
     reset_epoch++;
     ro_rd_en   <= 1'b0;
-    obuf_wr_en <= 1'b0;
     obuf_rd_en <= 1'b0;
+    obuf_write_plan.delete();
     repeat (3) @(posedge clk);
     // Keep block numbers of a context even or odd across the reset
     base = ((base + n_sob + 1) / 2) * 2;
