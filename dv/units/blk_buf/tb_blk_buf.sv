@@ -148,6 +148,8 @@ module tb_blk_buf;
     int    next_block;
     int    pos;
     int    word_base;
+    logic [159:0] word_sign;
+    logic [639:0] word_mag;
 
     next_block = 0;
     word_base = 0;
@@ -196,14 +198,16 @@ module tb_blk_buf;
         cnd_sob   <= 1'b0;
         cnd_eob   <= 1'b0;
       end
-      @(posedge clk);
-      cnd_valid <= 1'b1;
-      cnd_sob   <= 1'b0;
-      cnd_eob   <= 1'b0;
       for (int l = 0; l < 160; l++) begin
-        cnd_c_sign[l]     <= lanes[lo+l][4];
-        cnd_c_mag[l*4+:4] <= lanes[lo+l][3:0];
+        word_sign[l]     = lanes[lo+l][4];
+        word_mag[l*4+:4] = lanes[lo+l][3:0];
       end
+      @(posedge clk);
+      cnd_valid  <= 1'b1;
+      cnd_sob    <= 1'b0;
+      cnd_eob    <= 1'b0;
+      cnd_c_sign <= word_sign;
+      cnd_c_mag  <= word_mag;
       if (ends.size() > 0 && ends[0] >= lo && ends[0] <= hi) begin
         cnd_eob      <= 1'b1;
         cnd_eob_lane <= 8'(ends[0] - lo);
@@ -276,13 +280,13 @@ module tb_blk_buf;
     end
   endtask
 
+  // Build the lane words first and drive each with one write, because Verilator 5.052 drops
+  // non-blocking writes to bit selects inside long loops of a timed task
   task automatic write_group(int ctx, bit col, int g, int pass);
-    @(posedge clk);
-    siso_out_valid <= 1'b1;
-    siso_out_ctx   <= ctx[0];
-    siso_out_col   <= col;
-    siso_out_group <= 4'(g);
-    siso_out_pass  <= 3'(pass);
+    logic [1023:0] r_sign;
+    logic [5119:0] r_mag;
+    logic [1023:0] dec_word;
+    logic [1023:0] h_word;
     for (int l = 0; l < 8; l++) begin
       for (int j = 0; j < 128; j++) begin
         int r;
@@ -295,15 +299,25 @@ module tb_blk_buf;
         value = rval_t'($urandom);
         dec = $urandom;
         h = $urandom;
-        siso_out_r_sign[l*128+j]       <= value[5];
-        siso_out_r_mag[(l*128+j)*5+:5] <= value[4:0];
-        siso_out_dec[l*128+j]          <= dec;
-        siso_out_h[l*128+j]            <= h;
+        r_sign[l*128+j]       = value[5];
+        r_mag[(l*128+j)*5+:5] = value[4:0];
+        dec_word[l*128+j]     = dec;
+        h_word[l*128+j]       = h;
         if (pass <= 5) ref_r[ctx][r][c] = value;
         if (pass >= 3 && pass <= 5) ref_h[ctx][r][c] = h;
         if (pass >= 3) ref_dec[ctx][r][c] = dec;
       end
     end
+    @(posedge clk);
+    siso_out_valid  <= 1'b1;
+    siso_out_ctx    <= ctx[0];
+    siso_out_col    <= col;
+    siso_out_group  <= 4'(g);
+    siso_out_pass   <= 3'(pass);
+    siso_out_r_sign <= r_sign;
+    siso_out_r_mag  <= r_mag;
+    siso_out_dec    <= dec_word;
+    siso_out_h      <= h_word;
     @(posedge clk);
     siso_out_valid <= 1'b0;
   endtask
