@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 """Line and branch coverage"""
 import argparse
-import concurrent.futures
 import hashlib
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -17,11 +18,14 @@ from run_tests import read_list  # noqa: E402
 TARGET = 90.0
 
 # Unroll testbench loops of up to 1024 passes because Verilator 5.052 drops
-# non-blocking writes to a variable bit select inside longer loops of a timed process
+# non-blocking writes to a variable bit select inside longer loops of a timed process.
+# Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
+# testbenches about fifteen times slower.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line",
     "--unroll-count", "1024",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
 ]
 
@@ -58,6 +62,18 @@ def source_digest():
                 with open(path, "rb") as handle:
                     digest.update(handle.read())
     return digest.hexdigest()
+
+
+def source_version():
+    """The commit measured, and whether rtl/ or dv/ differ from it."""
+    try:
+        commit = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True, text=True,
+                                check=True).stdout.strip()
+        changes = subprocess.run(["git", "status", "--porcelain", "--", "rtl", "dv"], cwd=ROOT,
+                                 capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "no git commit"
+    return commit + (" with local changes in rtl/ or dv/" if changes else "")
 
 
 def log(message):
@@ -190,6 +206,89 @@ def run(entry, executable, build_dir, timeout):
     return entry, passed and code == 0, code, data, covers, log_file, time.time() - start
 
 
+def skip_test(name, patterns):
+    """Match a test against names, or prefixes ending in *."""
+    for pattern in filter(None, (p.strip() for p in patterns.split(","))):
+        if name == pattern or (pattern.endswith("*") and name.startswith(pattern[:-1])):
+            return True
+    return False
+
+
+def run_priority(entry):
+    """Long top-level runs first, so that they do not finish last."""
+    name = entry[0]
+    if name.startswith("top_long"):
+        return 0
+    return 2 if name.startswith("top") else 3
+
+
+def schedule(keys, build_dir, jobs, threads, timeout, problems):
+    """Build and run on at most jobs slots, each run as soon as its testbench is built."""
+    tasks = queue.PriorityQueue()
+    lock = threading.Lock()
+    state = {"open": 0, "order": 0}
+    runs = []
+
+    def put(priority, task):
+        with lock:
+            state["open"] += 1
+            state["order"] += 1
+            tasks.put((priority, state["order"], task))
+
+    def finish():
+        with lock:
+            state["open"] -= 1
+            done = state["open"] == 0
+        if done:
+            for index in range(jobs):
+                tasks.put((9, index, None))
+
+    def worker():
+        while True:
+            _, _, task = tasks.get()
+            if task is None:
+                return
+            try:
+                work(task)
+            except Exception as error:  # noqa: BLE001
+                with lock:
+                    problems.append(f"{task[0]} {task[1]}: {error!r}")
+            finish()
+
+    def work(task):
+        if task[0] == "build":
+            key = task[1]
+            key, ok, executable, _, reason, seconds = build(key, build_dir, threads)
+            log(f"{'BUILT' if ok else 'NOT BUILT'} {key[1]} from {key[0]} ({seconds:.0f} s)"
+                + ("" if ok else f": {reason}"))
+            for entry in keys[key]:
+                if ok:
+                    put(run_priority(entry), ("run", entry, executable))
+                else:
+                    with lock:
+                        problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
+        else:
+            result = run(task[1], task[2], build_dir, timeout)
+            entry, passed, code, _, _, log_file, seconds = result
+            with lock:
+                runs.append(result)
+            log(f"{'PASS' if passed else 'FAIL'} {entry[0]} seed {entry[1]} ({seconds:.0f} s)"
+                + ("" if passed else f": exit {code}, log {log_file}"))
+
+    # Start the testbench with the most runs first, since the top level builds longest
+    order = sorted(keys, key=lambda k: -len(keys[k]))
+    log(f"coverage: {len(order)} testbenches and {sum(len(g) for g in keys.values())} runs "
+        f"on {jobs} jobs, {threads} threads a build")
+    for key in order:
+        put(1, ("build", key))
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    return runs
+
+
 def read_log(log_file):
     if not os.path.exists(log_file):
         return False, {}
@@ -307,22 +406,32 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
                                                         "coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="builds and runs at once")
+    parser.add_argument("--threads", type=int, default=2, help="threads of one build")
     parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--skip", default="", help="comma-separated test names or prefixes ending in *")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SIM_TIMEOUT", "3600")))
     parser.add_argument("--report-only", action="store_true", help="reuse the runs of the last call")
     args = parser.parse_args()
 
+    started = time.time()
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
     exclusions = read_exclusions(args.exclusions)
     entries = read_list(args.list)
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
+    skipped = sorted({e[0] for e in entries if skip_test(e[0], args.skip)})
+    if skipped:
+        log("coverage: leaving out " + ", ".join(skipped))
+        entries = [e for e in entries if e[0] not in skipped]
     if not entries:
         log("coverage: no tests selected")
         return 1
     start_digest = source_digest()
+    version = source_version()
+    log(f"coverage: sources of {version}")
     keys = {}
     for entry in entries:
         keys.setdefault(build_key(entry[0]), []).append(entry)
@@ -335,28 +444,7 @@ def main():
             for entry in group:
                 runs.append(read_run(entry, build_dir))
     else:
-        order = sorted(keys, key=lambda k: -len(keys[k]))
-        workers = min(len(order), 3)
-        log(f"coverage: building {len(order)} testbenches, {workers} at a time")
-        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as builder, \
-                concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runner:
-            builds = [builder.submit(build, key, build_dir, args.jobs) for key in order]
-            pending = []
-            for future in concurrent.futures.as_completed(builds):
-                key, ok, executable, log_file, reason, seconds = future.result()
-                log(f"{'BUILT' if ok else 'NOT BUILT'} {key[1]} from {key[0]} ({seconds:.0f} s)"
-                    + ("" if ok else f": {reason}"))
-                for entry in keys[key]:
-                    if ok:
-                        pending.append(runner.submit(run, entry, executable, build_dir, args.timeout))
-                    else:
-                        problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
-            for future in concurrent.futures.as_completed(pending):
-                result = future.result()
-                runs.append(result)
-                entry, passed, code, data, _, log_file, seconds = result
-                log(f"{'PASS' if passed else 'FAIL'} {entry[0]} seed {entry[1]} ({seconds:.0f} s)"
-                    + ("" if passed else f": exit {code}, log {log_file}"))
+        runs = schedule(keys, build_dir, args.jobs, args.threads, args.timeout, problems)
 
     # Refuse data from a tree that changed while it was built and run
     if not args.report_only and source_digest() != start_digest:
@@ -504,6 +592,14 @@ def main():
     report = []
     report.append(f"Coverage of rtl/ from {len(data_files)} passing runs, target {TARGET:.0f}% "
                   "of lines and of branch arms")
+    report.append(f"Sources: {version}")
+    seeds = {}
+    for entry, _ in data_files:
+        seeds.setdefault(entry[0], []).append(str(entry[1]))
+    report.append("Runs merged: " + ", ".join(f"{name} ({' '.join(seeds[name])})" for name in seeds))
+    if not args.report_only:
+        report.append(f"Wall time: {time.time() - started:.0f} s on {args.jobs} jobs, "
+                      f"{args.threads} threads a build")
     report.append("")
     report.append(table(file_rows, ["unit", "file", "lines", "%", "branches", "%", "target"]))
     report.append("")

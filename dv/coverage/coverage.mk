@@ -1,11 +1,16 @@
 # Coverage target
 
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
+COVERAGE_THREADS ?= 2
+
+# Leave out the 2,000-block throughput runs, which take about an hour each in Verilator
+COVERAGE_SKIP ?= top_long*
 
 # Keep the default goal of the including Makefile
 coverage_default_goal := $(.DEFAULT_GOAL)
 
 coverage:
-	$(PYTHON) scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(JOBS)
+	$(PYTHON) scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(JOBS) \
+	  --threads $(COVERAGE_THREADS) --skip '$(COVERAGE_SKIP)'
 
 .DEFAULT_GOAL := $(coverage_default_goal)
