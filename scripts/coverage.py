@@ -386,8 +386,16 @@ def required_points(doc):
     required = []
     rows = re.findall(r"\*\s+-\s+(.+?)\n\s+-\s+(.+?)\n", section)
     for points, tests in rows[1:]:
+        names = []
+        for test in tests.split(","):
+            # Expand a numbered range such as top_zero_rows0 to top_zero_rows7
+            span = re.fullmatch(r"\s*(\w*?)(\d+) to (\w*?)(\d+)\s*", test)
+            if span and span.group(1) == span.group(3):
+                names.extend(f"{span.group(1)}{n}" for n in range(int(span.group(2)), int(span.group(4)) + 1))
+            else:
+                names.append(test.strip())
         for point in re.split(r",\s*", points.strip()):
-            required.append((point, [t.strip() for t in tests.split(",")]))
+            required.append((point, names))
     return required
 
 
@@ -420,6 +428,7 @@ def main():
     os.makedirs(build_dir, exist_ok=True)
     exclusions = read_exclusions(args.exclusions)
     entries = read_list(args.list)
+    listed = {entry[0] for entry in entries}
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
     skipped = sorted({e[0] for e in entries if skip_test(e[0], args.skip)})
@@ -575,6 +584,8 @@ def main():
     top_tests = {entry[0] for entry in entries if entry[0].startswith("top")}
     for point, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
         for test in tests:
+            if test not in listed:
+                problems.append(f"cover point {point} is required by {test}, which is not in the test list")
             if test not in top_tests:
                 continue
             if test in cover_by_test:
