@@ -2,34 +2,55 @@ Coverage
 ========
 
 Line and branch coverage is measured with Verilator, because the simulator
-that runs the regression counts none. Every testbench of ``dv/tests.list`` is
-built in Verilator with ``--coverage-line`` and run on the seeds of that list.
-The data of the passing runs is merged with ``verilator_coverage``, and the
-figures are counted per file of ``rtl/`` and summed per unit. The target is
-90% of the lines and 90% of the branch arms of every unit.
+that runs the regression counts none. The testbenches of ``dv/tests.list``
+are built in Verilator with ``--coverage-line`` and run on the seeds of that
+list. The data of the passing runs is merged with ``verilator_coverage``, and
+the figures are counted per file of ``rtl/`` and summed per unit. The target
+is 90% of the lines and 90% of the branch arms of every unit and of the whole
+design.
 
 Running
 -------
 
 You run the whole measurement with ``make coverage``, which calls
-``scripts/coverage.py``. The build and the runs go to
-``$(BUILD_DIR)/coverage``. To measure some tests only, call the script with
-``--only siso,framer``. The script prints one line per build and per run,
-then the tables below, and writes them to ``report.txt`` with the merged data
-(``merged.dat``) and annotated sources (``annotated/``) beside it.
+``scripts/coverage.py``. The builds and runs go to
+``$(BUILD_DIR)/coverage``. The script prints the commit it measures, one line
+per build and per run, then the tables below, and writes them to
+``report.txt`` with the merged data (``merged.dat``) and annotated sources
+(``annotated/``) beside it.
 
-The run fails when a testbench does not build, when a test fails or leaves no
-coverage data, when a required cover point is missing, when a unit misses
-the target, or when ``rtl/`` or ``dv/`` changes while the run is in progress.
-A file that carries coverage points in a built model but none in the passing
-runs also fails it. Only passing runs are merged.
+.. list-table::
+   :header-rows: 1
+
+   * - Variable or option
+     - Effect
+   * - ``JOBS``
+     - Builds and runs at once (``--jobs``). A built testbench runs its tests
+       ahead of the builds still waiting.
+   * - ``COVERAGE_THREADS``
+     - Threads of one build (``--threads``), 2 by default.
+   * - ``COVERAGE_SKIP``
+     - Tests left out (``--skip``), names or prefixes ending in ``*``.
+       ``top_long*`` by default.
+   * - ``--only siso,framer``
+     - Measures the named tests alone. The targets and cover points are
+       still checked, so such a call fails.
+   * - ``--report-only``
+     - Counts again from the runs of the last call without building or
+       running.
+
+The run fails when a testbench does not build, when a test fails, times out
+or leaves no coverage data, when a required cover point is missing, when a
+unit or the total misses the target, or when ``rtl/`` or ``dv/`` changes while
+the run is in progress. A file that carries coverage points in a built model
+but none in the passing runs also fails it. Only passing runs are merged.
 
 What is counted
 ---------------
 
 Verilator places a line point on every block of procedural statements and a
 branch point on every arm of an ``if`` (with its implicit ``else``), of a
-``case`` and of a conditional operator. The figures are:
+``case`` and of a conditional operator.
 
 .. list-table::
    :header-rows: 1
@@ -48,16 +69,42 @@ top-level testbenches, so a line in one of the eight SISO lanes is covered
 when any lane runs it. Code in a generate branch that no parameter selects is
 not elaborated and carries no point.
 
+Tests in the set
+----------------
+
+Every test of ``dv/tests.list`` is in the set except the 2,000-block
+throughput runs ``top_long`` to ``top_long_s4``. Each of them simulates about
+206,000 cycles of clean-channel traffic, which the shorter top-level tests
+already carry, and together they would take longer than the rest of the
+measurement. Whether the targets are met without them has not been measured
+yet.
+
 Differences from the regression
 -------------------------------
 
-The coverage build differs from the simulator runs of ``make test`` in two
-ways. Verilator randomizes the whole model or nothing, testbench included,
-so every coverage run starts from the zero state, including the entries that
-the regression starts from a random state. Verilator 5.052 also drops
-non-blocking writes to a variable bit select inside a loop of more than 64
-passes in a testbench task, so the build unrolls loops of up to 1024 passes
-(``--unroll-count 1024``).
+The coverage build differs from the simulator runs of ``make test`` in these
+ways:
+
+- Verilator randomizes the whole model or nothing, testbench included, so
+  every coverage run starts from the zero state, including the entries that
+  the regression starts from a random state.
+- The model is compiled at ``-O1``. At Verilator's default ``-Os`` the SISO
+  lane alone takes hours to compile, and at ``-O0`` the testbenches run about
+  fifteen times slower.
+- Verilator stops at the first ``$error`` or failed assertion, so a failing
+  run ends early and leaves no usable data.
+
+Verilator 5.052 differs from the simulator in two ways that a testbench must
+avoid, because both silently change what the design sees:
+
+- It drops non-blocking writes to a variable bit select inside a loop of more
+  than 64 passes in a timed task. Build the word in a local variable and
+  drive it whole. The build also unrolls loops of up to 1024 passes
+  (``--unroll-count 1024``).
+- Of two non-blocking writes to one variable in one time step of a timed loop
+  (an enable cleared after ``@(posedge clk)`` and set again at the top of the
+  next pass), it can keep the earlier one. Write each driven signal once per
+  time step, and drive a signal that several threads share from one process.
 
 Exclusions
 ----------
@@ -81,63 +128,50 @@ Testbench code in ``dv/`` is not measured.
 Results
 -------
 
-The figures below come from one call of ``scripts/coverage.py``, the script
-behind ``make coverage``, on the tests of ``dv/tests.list`` before the
-``top_long`` entries were added, recounted with the current exclusions. That
-call merged 27 passing runs. The blk_buf and iter_ctl unit testbenches and
-``top_resets`` failed in Verilator, and the sources changed while it ran, so
-the call itself failed and the figures are provisional. The blk_buf and
-iter_ctl units are measured by the top-level tests alone.
+No complete measurement of the current sources exists yet, so this chapter
+gives no figures. The figures of an earlier call, made on sources before the
+framer, conditioner and register changes and with three testbenches failing,
+no longer apply.
+
+One call of ``make coverage`` with ``JOBS=2`` and ``COVERAGE_THREADS=2`` on
+commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38, was
+still building when this was written. The builds it had timed are below. No
+test had run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines (%)
-     - Branches (%)
-     - Target
-   * - imt_rx_framer
-     - 100.0
-     - 96.7
-     - met
-   * - imt_llr_cond
-     - 100.0
-     - 100.0
-     - met
-   * - imt_blk_buf
-     - 100.0
-     - 100.0
-     - met
-   * - imt_siso
-     - 100.0
-     - 100.0
-     - met
-   * - imt_iter_ctl
-     - 100.0
-     - 100.0
-     - met
-   * - imt_out
-     - 100.0
-     - 100.0
-     - met
-   * - imt_regs
-     - 100.0
-     - 100.0
-     - met
-   * - imt_tx
-     - 97.9
-     - 100.0
-     - met
+   * - Testbench
+     - Build (s)
+   * - tb_siso
+     - 758
+   * - tb_top
+     - 879
+   * - tb_framer
+     - 807
+   * - tb_blk_buf
+     - 342
+   * - tb_tx
+     - 93
+   * - tb_iter_ctl
+     - 80
+   * - tb_cond
+     - not finished after 1,300
+   * - tb_out
+     - not finished after 400
+   * - tb_regs
+     - not started
 
-``imt_top.v`` has no procedural code, and ``imt_ram_sp.v`` has none in the
-generate branches that the design selects, so neither carries a point.
+The conditioner testbench compiles into about 65 MB of C++ and the framer
+testbench into about 62 MB, against 19 MB for the output unit. The unrolling
+of testbench loops (``--unroll-count 1024``) is the likely cause and has not
+been checked.
 
 Cover points
 ------------
 
 The top-level tests print every cover point they hit as ``cover NAME: COUNT``.
 The script collects them from the passing runs and checks each point against
-the tests that require it in the chapter Verification plan. In the call
-above every required point was hit except ``reset_tx_in_traffic`` in
-``top_review``, which that test does not reach, and the points required by
-``top_resets``, which failed.
+the tests that require it in the chapter Verification plan, section Cover
+points. A test named there that is not in ``dv/tests.list`` fails the run.
+

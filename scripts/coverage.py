@@ -20,7 +20,7 @@ TARGET = 90.0
 # Unroll testbench loops of up to 1024 passes because Verilator 5.052 drops
 # non-blocking writes to a variable bit select inside longer loops of a timed process.
 # Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
-# testbenches about fifteen times slower.
+# testbenches an order of magnitude slower.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line",
