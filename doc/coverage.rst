@@ -134,9 +134,10 @@ framer, conditioner and register changes and with three testbenches failing,
 no longer apply.
 
 One call of ``make coverage`` with ``JOBS=2`` and ``COVERAGE_THREADS=2`` on
-commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38, was
-still building when this was written. The builds it had timed are below. No
-test had run.
+commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38, had
+built every testbench and passed all 25 top-level runs and 6 unit runs when
+this was written, 56 minutes after it started. It had not yet merged any
+data, so it gives no figures. Its build times are below.
 
 .. list-table::
    :header-rows: 1
@@ -156,11 +157,11 @@ test had run.
    * - tb_iter_ctl
      - 80
    * - tb_cond
-     - not finished after 1,300
+     - 1,614
    * - tb_out
-     - not finished after 400
+     - 472
    * - tb_regs
-     - not started
+     - 52
 
 The conditioner testbench compiles into about 65 MB of C++ and the framer
 testbench into about 62 MB, against 19 MB for the output unit. The unrolling
