@@ -529,110 +529,19 @@ above.
 Results
 -------
 
-Every top-level test below was run on seeds 1, 2 and 3, once from the
-four-state start and once from a random start state of ``imt_top``. The
-tests were run on a shared 8-core machine under heavy load, so the times
-are long.
+Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
+states that the list gives, and the README gives the result of the release
+candidate's regression. ``top_random_long`` fails there and is listed in
+``dv/known_failures.list``: on a clean channel, a block with one erasure
+burst and pass tables far above their reset values decodes to a wrong
+codeword that is reported clean (interface specification, section "Pass
+tables"). Every other test passes.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Four-state start
-     - Random start
-   * - top_smoke, top_noisy, top_latency, top_corners
-     - Pass
-     - Pass
-   * - top_review, top_review2, top_erasure, top_random, top_regs
-     - Pass
-     - Pass
-   * - top_resets
-     - Fail
-     - Fail
-
-top_resets fails on every seed because the block that uses a held word 0
-carries the ALIGN value written after the cycle that took the word, where
-the specification asks for the value in that cycle. In the random-start runs
-the bound checkers also fail at the first clock edge, before the reset pins
-have passed the synchronizers, so the simulator exits with an error although
-the testbench reports none.
-
-The table above was measured before the quality drop counted blocks by the
-distance of the decoded alignment field. The tests below were run again on
-seed 1 from the four-state start, with FAIL_DIST at its reset value of 4 and
-the framer delay of 9 cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Cycles
-     - Result
-   * - top_smoke, top_corners, top_review2, top_regs
-     - 1,411, 2,679, 6,857, 3,633
-     - Pass
-   * - top_fail_dist
-     - 5,931
-     - Pass, 4 drops at FAIL_DIST 0 and 3 at FAIL_DIST 2
-   * - top_fail_off
-     - 4,640
-     - Pass
-   * - top_relock
-     - 30,131
-     - Pass, all 23 cases
-
-The all-zero tests top_zero_rows0 and top_zero_rows3 to top_zero_rows6
-(start rows 0 to 15 and 48 to 111, about 64,000 cycles each) and
-top_zero_mag4 were run on the same version and pass, and top_relock and
-top_fail_off also pass from a random start state of ``imt_top``.
-top_zero_rows1, top_zero_rows2 and top_zero_rows7 passed on the version
-before the FAIL_DIST rule and the 9-cycle framer delay and have not been run
-on this version. A start at row 0 needed no quality drop, rows 1 to
-120 needed three, rows 121 to 124 two and rows 125 to 127 one, and a start
-row takes about 3,700 cycles.
-
-The 2,000-block runs below were measured before the FAIL_DIST rule.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Blocks out
-     - Cycles
-     - Wall time (s)
-     - Cycles/s
-     - Result
-   * - top_long
-     - 2,008
-     - 206,249
-     - 2,939
-     - 70
-     - Pass
-   * - top_long_s1
-     - 2,007
-     - 206,349
-     - 2,800
-     - 74
-     - Pass
-   * - top_long_s2
-     - 593
-     - 61,451
-     - not measured
-     - not measured
-     - Stopped early, no error
-   * - top_long_s3
-     - 2,010
-     - 206,251
-     - 2,960
-     - 70
-     - Pass
-   * - top_long_s4
-     - 2,006
-     - 207,275
-     - 2,940
-     - 70
-     - Pass
-
-The four long runs ran in parallel with the rest of the regression. In
-Verilator, top_smoke, top_regs and top_noisy pass on seed 1. top_smoke took
-13.9 s of wall time and 1.7 s of CPU time for its 1,411 cycles.
+The tests added for the quality drop by the decoded alignment field
+(``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
+``top_zero_rows7`` and ``top_zero_mag4``) failed or could not reach their
+checks on the earlier rule, which counted uncorrectable blocks. On the
+release candidate ``top_fail_dist`` sees 4 drops at FAIL_DIST 0 and 3 at
+FAIL_DIST 2, ``top_relock`` passes all 23 placements, and the all-zero tests
+reach the true phase from every start row: row 0 needs no drop, rows 1 to
+120 need three, rows 121 to 124 two and rows 125 to 127 one.
