@@ -104,8 +104,8 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized five times with ``make synth``, the first
-two on 8 threads and the last three on 4, 4 and 6 threads, and every unit
+The full design was synthesized six times with ``make synth``, the first
+two on 8 threads and the last four on 4, 4, 6 and 4 threads, and every unit
 alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
 running other jobs at a load of 30 to 60 on 8 cores during these runs, so the
 runtimes are upper bounds. A negative slack is a failing path, and such paths
@@ -119,18 +119,21 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 2
      - Run 3
      - Run 4
-     - Run 5 (release)
+     - Run 5
+     - Run 6 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
      - +23.3
      - -71.5
      - +183.7
+     - +54.0
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
    * - Layout estimate (ps)
      - -91
@@ -138,19 +141,23 @@ are fixed in the RTL, never by relaxing the clock.
      - +22
      - +29
      - +10
+     - 0
    * - Cells
      - 2,806,247
      - 2,808,848
      - 2,816,910
      - 2,820,220
      - 2,813,123
+     - 2,824,506
    * - Flops
      - 644,198
      - 644,589
      - 645,967
      - 645,952
      - 646,468
+     - 646,465
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -162,18 +169,21 @@ are fixed in the RTL, never by relaxing the clock.
      - 427,183.2
      - 427,564.6
      - 427,078.3
+     - 428,118.1
    * - Runtime (s)
      - 880
      - 588
      - 756
      - 917
      - 837
+     - 293
    * - Peak memory (MB)
      - 7,277
      - 7,706
      - 7,278
      - 7,238
      - 7,555
+     - 7,063
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -189,8 +199,13 @@ failed from the shadow flag through the 2:1 select of the shadow bound, the
 search and the record select, which comes from the lock decision at the end of
 the cycle. For run 5 the four record sources and the select are registered as
 they are and merged after the register, so the late select no longer reaches
-a 160-bit multiplexer. Run 5 is the release design. Its worst path runs from
-the shadow flag to the grid thermometer of the lock module.
+a 160-bit multiplexer. The framer alone then failed by 47.2 ps from the
+registered select through the merged found flag to the shadow select of the
+search, so for run 6 the found flag is merged before its register again,
+while the wide sources stay merged after it. Run 6 is the release design, and
+it also took the constraints with the port reference pin described under
+"Constraints". Its worst path runs from the quality drop to the end-of-block
+count of the lock module.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -296,7 +311,8 @@ Failing paths
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
 
-Run 5 has no failing path. The fixes are described under "Results".
+Runs 5 and 6 have no failing path. The fixes are described under
+"Results".
 
 Layout
 ------
@@ -471,18 +487,18 @@ Results
      - 659
      - 56
    * - ``imt_rx_framer``
-     - 67,951
+     - 68,744
      - 0
      - 0
-     - 519.9
-     - 10.8
-     - 1,123.9
+     - 589.0
+     - 10.6
+     - 1,155.9
      - 4.5
-     - 9,030.3
+     - 9,193.5
      - yes
      - passed
-     - 310
-     - 123
+     - n/a
+     - 39
    * - ``imt_out``
      - 16,306
      - 0
@@ -518,9 +534,11 @@ there), against 1,415 in all with the reference pin.
 
 The SISO lane and the framer were laid out again after the rework of the
 lane's candidate, reliability and extrinsic stages and of the framer's
-candidate module. A later change to the framer's candidate module has not
-been laid out. The other units' sources have not changed since their layout,
-but for new constants in the parameter include that they do not use. The framer before its split into sub-modules was laid out once
+candidate module. The framer row is from ``make pnr PNR_UNITS=imt_rx_framer``
+on the release RTL, whose layout time was not recorded. The other units'
+sources have not changed since their layout, but for new constants in the
+parameter include that they do not use. The framer before its split into
+sub-modules was laid out once
 and failed hold at BC by up to 0.53 ps at three delay-line flops, so the
 framer settings now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``).
 The split framer passed with that setting, before and after the rework of its
@@ -706,11 +724,11 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 5 of ``make synth`` (section "Results"),
-2,813,123 cells of which 646,468 are flops, and 12 macros. The figures below
+The release netlist is that of run 6 of ``make synth`` (section "Results"),
+2,824,506 cells of which 646,465 are flops, and 12 macros. The figures below
 were measured by ``make gate`` on it, on a shared 8-core machine running
-other jobs, so the times are upper bounds. An earlier netlist, before the
-framer's record sources were registered, passed the same three tests.
+other jobs, so the times are upper bounds. The netlists of runs 5 and 3
+passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
    :header-rows: 1
