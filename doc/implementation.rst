@@ -742,20 +742,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 41
-     - 4,042
+     - 92
+     - 3,985
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 46
-     - 3,957
+     - 57
+     - 3,965
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 2.0
-     - 341
+     - 5.2
+     - 410
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not

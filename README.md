@@ -117,10 +117,10 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.051 dB for the RTL (4.219 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
 | The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.034 dB (4.202 dB) | `make accuracy` |
 | All-zero payload from every one of the 128 start rows | true phase within three drops | every row, at most three drops | `make test` (top_zero_rows0 to 7) |
-| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | SLACK_TBD | `make synth` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +54.0 ps, 2,824,506 cells, 646,465 flops, 428,118 um² | `make synth` |
 | Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps, worst hold +0.3 ps (BC) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
-| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (41 s and 46 s, 4.0 GB) | `make gate` |
+| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (92 s and 57 s, 4.0 GB) | `make gate` |
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
