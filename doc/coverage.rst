@@ -128,16 +128,64 @@ Testbench code in ``dv/`` is not measured.
 Results
 -------
 
-No complete measurement of the current sources exists yet, so this chapter
-gives no figures. The figures of an earlier call, made on sources before the
-framer, conditioner and register changes and with three testbenches failing,
-no longer apply.
+One call of ``make coverage`` with ``JOBS=2`` and ``COVERAGE_THREADS=2`` ran
+on commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38,
+and took 3,543 s. It merged 44 passing runs, every test of ``dv/tests.list``
+but the ``top_long`` runs, which are left out by default. No run failed. The
+call failed on one cover point, because ``top_review`` does not reach
+``reset_tx_in_traffic``, which the test plan requires of it (``top_resets``
+does reach a transmit reset in traffic). Commit 9b4f3ea is older than the
+release candidate: its SISO lane still held the constant register bits, and
+its framer still merged the record sources before their register. The call
+was not repeated on the release candidate, so these figures are not of the
+released RTL.
 
-One call of ``make coverage`` with ``JOBS=2`` and ``COVERAGE_THREADS=2`` on
-commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38, had
-built every testbench and passed all 25 top-level runs and 6 unit runs when
-this was written, 56 minutes after it started. It had not yet merged any
-data, so it gives no figures. Its build times are below.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines (%)
+     - Branches (%)
+     - Target
+   * - imt_rx_framer
+     - 100.0
+     - 97.8
+     - met
+   * - imt_llr_cond
+     - 100.0
+     - 100.0
+     - met
+   * - imt_blk_buf
+     - 100.0
+     - 100.0
+     - met
+   * - imt_siso
+     - 100.0
+     - 100.0
+     - met
+   * - imt_iter_ctl
+     - 100.0
+     - 100.0
+     - met
+   * - imt_out
+     - 100.0
+     - 100.0
+     - met
+   * - imt_regs
+     - 100.0
+     - 100.0
+     - met
+   * - imt_tx
+     - 97.9
+     - 100.0
+     - met
+   * - All of ``rtl/``
+     - 99.9
+     - 99.4
+     - met
+
+The uncovered code was four ``else`` arms of ``imt_rx_framer_lock.v`` and one
+line of ``imt_tx.v``. The build times of the testbenches are below.
 
 .. list-table::
    :header-rows: 1

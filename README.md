@@ -124,7 +124,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
-| Line and branch coverage | 90% per unit | not measured on the release candidate, see known issues | `make coverage` |
+| Line and branch coverage | 90% per unit | on an earlier commit of the candidate: every unit 97.9% or more of lines and 97.8% or more of branches, 99.9% and 99.4% in all; one cover point missed | `make coverage` |
 | Simulation speed, full design | | CI_SPEED_TBD | `make test` (top_long) |
 | CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | CI_TIME_TBD | `make ci` |
 
@@ -135,7 +135,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Wrong clean block with raised pass tables | A position without a competitor gets the full beta even on a line that an erasure burst wiped, so tables far above their reset values can pull a block with one burst onto a wrong codeword that is reported clean. `top_random_long` draws such tables and fails (listed in `dv/known_failures.list`). The reset tables gave no such block in 150 trials, flat tables with alpha_m x beta_m of 160 or more gave up to 22 in 40 (`dv/py/table_margin.py`). The specification states the limit in "Pass tables". A lane rule that withholds beta on wiped lines is not built. |
 | Wrong clean block under several erasure bursts | ERASE_LIMIT (reset 280) flags a block with more erasure than one 256-bit burst. Several smaller bursts that erase 4 rows at 4 common columns and cover a weight-16 codeword can still be decoded to the wrong codeword and reported clean. This was found by reasoning after `top_random_long` hit it with 420 erased positions. No test reaches it under the new limit. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
-| Coverage not measured on the release candidate | The Verilator failures of the `blk_buf` and `iter_ctl` testbenches were testbench races and are fixed, and `top_resets` passes in Verilator. A full `make coverage` call had not finished when this candidate was cut (its testbench builds take up to 27 minutes each), so there are no figures and coverage is not in CI. |
+| Coverage not in CI | The Verilator failures of the `blk_buf` and `iter_ctl` testbenches were testbench races and are fixed, and `top_resets` passes in Verilator. One `make coverage` call, on an earlier commit of the candidate, met the 90% targets of every unit but failed on the cover point `reset_tx_in_traffic`, which the test plan requires of `top_review` and that test does not reach. It took 59 minutes on 2 jobs, with testbench builds of up to 27 minutes, so it is not in CI, and it was not repeated on the release RTL (`doc/coverage.rst`). |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. `make pnr` was run unit by unit with its per-unit step, not in one call. |
