@@ -472,7 +472,18 @@ module tb_iter_ctl;
         prod_u[b][k] = random_codeword();
         prod_v[b][k] = random_codeword();
       end
-      for (int m = 0; m < 7; m++) err_pos[b][m] = $urandom_range(16383);
+      for (int m = 0; m < 7; m++) begin
+        int pos;
+        pos = $urandom_range(16383);
+
+        // Put some errors on the overall parity row or column, whose syndrome is the parity bit alone
+        case ($urandom_range(3))
+          0: pos = 127 * 128 + pos % 128;
+          1: pos = (pos / 128) * 128 + 127;
+          default: ;
+        endcase
+        err_pos[b][m] = pos;
+      end
       for (int r = 0; r < 128; r++) blk_h[b][r] = {$urandom, $urandom, $urandom, $urandom};
       blk[b].issued = 0;
     end
