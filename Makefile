@@ -83,7 +83,7 @@ pnr:
 	for unit in $(PNR_UNITS); do \
 	  $(PNR_UNIT) $$unit || status=1; \
 	done; \
-	$(PYTHON) scripts/pnr_report.py --build-dir $(BUILD_DIR) \
+	$(PYTHON) scripts/pnr_report.py --build-dir $(BUILD_DIR) --equiv-dir $(EQUIV_ROUTED_DIR) \
 	  --output $(BUILD_DIR)/pnr/summary.txt $(PNR_UNITS) || status=1; \
 	exit $$status
 

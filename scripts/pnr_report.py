@@ -84,7 +84,7 @@ def read_equivalence(path):
     return int(fields["exit_code"])
 
 
-def unit_row(build_dir, unit):
+def unit_row(build_dir, equiv_dir, unit):
     base = build_dir / "pnr" / unit
     reports = base / "reports" / PLATFORM / unit / "base"
     logs = base / "logs" / PLATFORM / unit / "base"
@@ -100,7 +100,7 @@ def unit_row(build_dir, unit):
         row["cells"] = int(read_metric(final, "finish__design__instance__count__stdcell"))
         row["macros"] = int(read_metric(final, "finish__design__instance__count__macros"))
         row["area"] = float(read_metric(final, "finish__design__instance__area"))
-        row["equivalence"] = read_equivalence(build_dir / "eqcheck" / "routed" / unit / "summary.txt")
+        row["equivalence"] = read_equivalence(equiv_dir / unit / "summary.txt")
     except (ReportError, ValueError, json.JSONDecodeError) as error:
         row["problems"].append(str(error))
         return row
@@ -149,6 +149,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+")
     parser.add_argument("--build-dir", default="build", type=pathlib.Path)
+    parser.add_argument("--equiv-dir", required=True, type=pathlib.Path,
+                        help="folder of the routed-netlist proofs, one summary.txt per unit")
     parser.add_argument("--output", type=pathlib.Path, help="also write the table here")
     args = parser.parse_args()
 
@@ -156,7 +158,7 @@ def main():
     rows = []
     for unit in args.units:
         print(f"pnr_report: reading {unit}", file=sys.stderr)
-        rows.append(unit_row(args.build_dir, unit))
+        rows.append(unit_row(args.build_dir, args.equiv_dir, unit))
 
     # Print the table and the reasons for each failure
     text = table(rows)
