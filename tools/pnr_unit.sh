@@ -69,6 +69,6 @@ tools/equiv_unit.sh "$unit" "$file_list" "$results/6_final.v" || equiv_status=$?
 
 # Check the reports
 echo "pnr: $unit: reports"
-"$PYTHON" scripts/pnr_report.py --build-dir "$BUILD_DIR" "$unit" || fail "layout checks failed"
+"$PYTHON" scripts/pnr_report.py --build-dir "$BUILD_DIR" --equiv-dir "$BUILD_DIR/eqcheck/routed" "$unit" || fail "layout checks failed"
 [ "$equiv_status" -eq 0 ] || fail "routed netlist not proved equal to the RTL"
 echo "pnr: $unit: passed"

@@ -7,3 +7,4 @@ SYNTH_TOP    := tools/synth_top.sh
 MUTANT_RUN   := tools/mutant_run.sh
 PNR_UNIT     := tools/pnr_unit.sh
 GATE_SIM     := tools/gate_sim.sh
+EQUIV_ROUTED_DIR = $(BUILD_DIR)/eqcheck/routed
