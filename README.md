@@ -110,7 +110,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order at each of five settings, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
+| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order, 2,014 to 2,024 blocks at each of five settings, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
 | Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
@@ -125,8 +125,8 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage | 90% per unit | on an earlier commit of the candidate: every unit 97.9% or more of lines and 97.8% or more of branches, 99.9% and 99.4% in all; one cover point missed | `make coverage` |
-| Simulation speed, full design | | CI_SPEED_TBD | `make test` (top_long) |
-| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | CI_TIME_TBD | `make ci` |
+| Simulation speed, full design | | 620 to 810 cycles/s with compile (206,249 cycles in 255 s and 331 s in two CI runs) | `make test` (top_long) |
+| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 27 minutes (1,595 s for `.ci/run` on a clean clone with an empty HOME, 8 cores); the equivalence proofs of the mutants take the longest | `make ci` |
 
 ## Known issues
 
