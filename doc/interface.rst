@@ -303,13 +303,14 @@ Low confidence
 ~~~~~~~~~~~~~~
 
 A block is low-confidence when the mean of its conditioned LLR magnitudes is
-below FLOOR or when more of its positions were erased than ERASE_LIMIT. Such a
+below FLOOR, when more of its positions were erased than ERASE_LIMIT, or when
+at least 4 of its 128 columns hold 4 or more erased positions each. Such a
 block is never clean. The default ERASE_LIMIT of 280 is the largest number of
 positions that one erasure burst of 256 bits can erase, because an erase flag
-covers 20 whole lanes. Several bursts can erase 4 rows at 4 common columns,
-and when these 16 positions carry a weight-16 codeword of the product code,
-the decoder cannot tell the two codewords apart. With the default limit such a
-block is flagged unless all its bursts together erase 280 positions or fewer.
+covers 20 whole lanes. The column rule catches several smaller bursts that
+erase 4 rows at 4 common columns. When these 16 positions carry a codeword of
+weight 16, the decoder cannot tell the two codewords apart. One run of up to
+384 consecutive erased positions never sets the column rule.
 
 Pass tables
 ~~~~~~~~~~~
