@@ -458,6 +458,8 @@ fails when a point it requires was not hit.
 
    * - Point
      - Required by
+   * - clean
+     - top_smoke
    * - lock, lock_lost_by_misses, verify_miss
      - top_corners
    * - lock_inside_previous_block
@@ -478,8 +480,10 @@ fails when a point it requires was not hit.
      - top_review
    * - corrected
      - top_noisy
-   * - reset_apb_in_traffic, reset_rx_in_traffic, reset_tx_in_traffic
+   * - reset_apb_in_traffic
      - top_resets, top_review
+   * - reset_rx_in_traffic, reset_tx_in_traffic
+     - top_resets
    * - align_write_in_hold
      - top_resets
    * - counter_checked
