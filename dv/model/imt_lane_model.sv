@@ -210,6 +210,7 @@ class imt_lane_model;
       competitor[j] = reach[j] ? competitor_at(j) : -1;
       rv = y[j] ? -rel[j] : rel[j];
       if (reach[j]) w[j] = delta * (competitor[j] - metric[decision]) - rv;
+      else if (rel[j] == 0) w[j] = 0;
       else w[j] = delta * beta;
       finish_position(j);
     end
