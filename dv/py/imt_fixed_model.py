@@ -57,8 +57,12 @@ def siso_fixed(rs, rm, cs, cm, alpha, beta, clip, last):
     pad = np.zeros((lines, 1), np.int64)
     d_pos = np.take_along_axis(np.concatenate([delta, pad + 1], axis=1), positions, axis=1)
     r_pos = np.take_along_axis(np.concatenate([r_val, pad], axis=1), positions, axis=1)
-    w_pos = np.where(has_comp, d_pos * (comp_metric - best_metric[:, None]) - r_pos, d_pos * beta)
-    extrinsic = fm.scatter(delta * beta, positions, w_pos)
+    m_pos = np.take_along_axis(np.concatenate([rm, pad], axis=1), positions, axis=1)
+
+    # Give beta only where the input carried a reliability
+    no_comp = np.where(m_pos == 0, 0, d_pos * beta)
+    w_pos = np.where(has_comp, d_pos * (comp_metric - best_metric[:, None]) - r_pos, no_comp)
+    extrinsic = fm.scatter(np.where(rm == 0, 0, delta * beta), positions, w_pos)
 
     # Scale, clip and add the channel value
     scaled = np.sign(extrinsic) * ((np.abs(extrinsic) * alpha + 8) >> 4)
