@@ -56,13 +56,14 @@ test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
 
 pycheck:
-	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, and the quality-drop margin"
+	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin"
 	@mkdir -p $(BUILD_DIR)/pycheck
 	$(SIM_RUN) siso 5 +dump_single=$(BUILD_DIR)/pycheck/single.txt
 	$(PYTHON) dv/py/check_code_tables.py --single-dump $(BUILD_DIR)/pycheck/single.txt
 	$(SIM_RUN) tx 5 +tx_dump=$(BUILD_DIR)/pycheck/tx.txt
 	$(PYTHON) dv/py/check_encoder.py --tx-dump $(BUILD_DIR)/pycheck/tx.txt
 	$(PYTHON) dv/py/drop_margin.py
+	$(PYTHON) dv/py/table_margin.py
 
 elab:
 	@echo "elab: synthesis reads the whole design"

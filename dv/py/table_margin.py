@@ -38,9 +38,11 @@ def trial(rng, alpha, beta, burst_min, burst_max):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Wrong clean blocks under one erasure burst")
-    parser.add_argument("--trials", type=int, default=40)
-    parser.add_argument("--default-trials", type=int, default=150)
+    parser = argparse.ArgumentParser(
+        description="Decode clean blocks with one erasure burst at the reset tables and a sweep of flat tables, "
+                    "and fail when any of them decodes to a wrong codeword")
+    parser.add_argument("--trials", type=int, default=40, help="blocks per flat table")
+    parser.add_argument("--default-trials", type=int, default=150, help="blocks at the reset tables")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--burst", default="100:256", help="shortest:longest burst in bits")
     args = parser.parse_args()
@@ -50,14 +52,21 @@ def main():
     # Run the reset tables
     wrong = int(sum(trial(rng, fm.ALPHA_DEFAULT, fm.BETA_DEFAULT, burst_min, burst_max)
                     for _ in range(args.default_trials)))
+    total = wrong
     print(f"reset tables: {wrong} wrong clean blocks of {args.default_trials}", flush=True)
 
     # Sweep flat tables
-    print("flat tables, wrong clean blocks of", args.trials, flush=True)
+    print(f"flat tables, wrong clean blocks of {args.trials}", flush=True)
     for alpha in (8, 10, 12, 14, 16):
         counts = [int(sum(trial(rng, (alpha,) * 5, (beta,) * 5, burst_min, burst_max) for _ in range(args.trials)))
                   for beta in (8, 12, 16, 20, 24)]
+        total += sum(counts)
         print(f"  alpha {alpha:2d}: beta 8, 12, 16, 20, 24 -> {counts}", flush=True)
+
+    if total:
+        print(f"FAIL {total} wrong clean blocks under one erasure burst", flush=True)
+        return 1
+    print("PASS no wrong clean block under one erasure burst", flush=True)
     return 0
 
 
