@@ -309,22 +309,34 @@ block is never clean. The default ERASE_LIMIT of 280 is the largest number of
 positions that one erasure burst of 256 bits can erase, because an erase flag
 covers 20 whole lanes. The column rule catches several smaller bursts that
 erase 4 rows at 4 common columns. When these 16 positions carry a codeword of
-weight 16, the decoder cannot tell the two codewords apart. One run of up to
-384 consecutive erased positions never sets the column rule.
+weight 16, the decoder cannot tell the two codewords apart. Every nonzero
+codeword of the product code has at least 4 columns of weight 4 or more, so
+any erasure pattern that can hold a codeword sets the column rule. The rule
+is a necessary condition only, and it also flags some blocks whose erasures
+hold no codeword and that decode correctly. One run of up to 384 consecutive
+erased positions never sets it.
+
+Beyond the code's distance, erasures and a few wrong signs together can still
+tie or favour a wrong codeword. For example, one burst that erases 12 of the
+16 positions of a weight-16 codeword, with 2 of the other 4 signs wrong,
+leaves both codewords equally likely, and such a block can be decoded wrong
+and reported clean. This is a limit of the code, not of the decoder.
 
 Pass tables
 ~~~~~~~~~~~
 
-A position whose line has no competitor gets the full beta of its pass, also
-on a line whose decision is arbitrary because an erasure burst wiped its
-reliabilities. With raised ALPHA and BETA tables such lines can pull a block
-with one erasure burst onto a wrong codeword, which is then reported clean. On
-a clean channel at LLR magnitude 4 with one burst of 100 to 256 bits, the
-reset tables gave no wrong clean block in 150 blocks. Flat tables (the same
-alpha_m and beta_m on every pass) with alpha_m x beta_m below 160 in register
-units gave none in 40 blocks each, and flat tables at 160 or more gave up to
-22 in 40. You should keep the tables near their reset values. The run is
-``dv/py/table_margin.py`` on the bit-exact model, outside CI.
+You can set the ALPHA and BETA tables anywhere in their register range. A
+position that no test pattern examined gets beta only when its reliability
+is above 0 (chapter Decoding algorithm, section SISO lane), so the many
+positions of a line that an erasure burst wiped keep reliability 0 through
+the row pass, and the column passes fill them in. Raised tables therefore
+cannot pull a block with one erasure burst onto a wrong codeword.
+``make pycheck`` checks this on the bit-exact model with clean blocks at LLR
+magnitude 4 and one burst of 100 to 256 bits: the reset tables in 150 blocks
+and 25 flat tables (alpha_m from 8 to 16, beta_m from 8 to 24, the same on
+every pass) in 40 blocks each gave no wrong codeword, and the check fails on
+any. Before the rule, flat tables with alpha_m x beta_m of 160 or more gave up
+to 22 in 40.
 
 Status word
 ~~~~~~~~~~~
@@ -350,7 +362,9 @@ Status word
      - The block's marker did not match
    * - 4
      - low_confidence
-     - Block mean below FLOOR or erased positions above ERASE_LIMIT
+     - Block mean below FLOOR, erased positions above ERASE_LIMIT, or at
+       least 4 columns with 4 or more erased positions each (section Low
+       confidence)
    * - 5
      - align_error
      - The decoded alignment field differs from the alignment word
