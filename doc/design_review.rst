@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before design by reviewers who worked concrete cases
 through it, again later by a second review of the plan against the
-requirements, and a third time when the quality drop, the framer delay and the
-erasure limit changed for release 1.0. Each finding below holds for the plan as it stood. The fix is in
+requirements, a third time when the quality drop, the framer delay and the
+erasure limit changed for release 1.0, and a fourth time when the lane rule
+for positions without reliability and the erasure column rule were added.
+Each finding below holds for the plan as it stood. The fix is in
 the design and in this specification, and the test or run named in the last
 column fails without it. Tests are named as in ``dv/tests.list``.
 
@@ -159,3 +161,32 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        candidate from being taken, which is fixed.
      - ``top_relock``, ``framer`` (with the deliberate test bugs B01 and B02
        of ``make mutants``)
+   * - R4-1
+     - Pass tables far above their reset values with one erasure burst. The
+       row pass gave the full beta to every position of a wiped line that
+       had no competitor, in the direction of an arbitrary decision, and the
+       block converged to a wrong codeword reported clean (up to 22 of 40
+       blocks with flat tables of alpha_m x beta_m 160 or more).
+     - High
+     - A position without a competitor and with reliability 0 gets W = 0, so
+       the wiped positions stay at 0 until the column passes fill them in.
+     - ``make pycheck`` (table margin), ``top_tables``, ``top_random_long``,
+       ``siso``
+   * - R4-2
+     - Several erasure bursts, together under ERASE_LIMIT, erase 4 rows at 4
+       common columns and cover a weight-16 codeword. The block can be
+       decoded to the wrong codeword and reported clean.
+     - High
+     - A block with at least 4 columns holding 4 or more erased positions
+       each is low-confidence. Every erasure pattern that can hold a codeword
+       of any weight sets this rule.
+     - ``top_erase_cols``, ``cond``
+   * - R4-3
+     - The column rule also flags blocks whose erasures hold no codeword, for
+       example two whole rows and 4 columns of a third row plus 20 positions
+       of a fourth row, which decode correctly.
+     - Low
+     - None. An exact test needs the rank of the erased positions over GF(2),
+       which is far larger than the counters. The specification states that
+       the rule is a necessary condition only.
+     - ``cond``, ``top_erase_cols``
