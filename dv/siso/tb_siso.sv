@@ -387,7 +387,22 @@ class siso_driver;
     repeat (cycles) idle(1'b1);
   endtask
 
+  // Build each bus in a local word and drive it whole, because Verilator drops
+  // non-blocking writes to a variable bit select inside a long loop of a timed task.
   task drive(siso_item item);
+    logic [1023:0] r_sign;
+    logic [5119:0] r_mag;
+    logic [1023:0] c_sign;
+    logic [4095:0] c_mag;
+    for (int l = 0; l < LANES; l++) begin
+      r_sign[l*128 +: 128] = item.r_sign[l];
+      c_sign[l*128 +: 128] = item.c_sign[l];
+      for (int j = 0; j < 128; j++) begin
+        r_mag[(l*128+j)*5 +: 5] = item.r_mag[l][j];
+        c_mag[(l*128+j)*4 +: 4] = item.c_mag[l][j];
+      end
+    end
+
     @(negedge vif.clk);
     vif.rst_n <= 1'b1;
     vif.in_valid <= 1'b1;
@@ -398,14 +413,10 @@ class siso_driver;
     vif.in_alpha <= item.alpha;
     vif.in_beta <= item.beta;
     vif.in_clip <= item.clip;
-    for (int l = 0; l < LANES; l++) begin
-      vif.in_r_sign[l*128 +: 128] <= item.r_sign[l];
-      vif.in_c_sign[l*128 +: 128] <= item.c_sign[l];
-      for (int j = 0; j < 128; j++) begin
-        vif.in_r_mag[(l*128+j)*5 +: 5] <= item.r_mag[l][j];
-        vif.in_c_mag[(l*128+j)*4 +: 4] <= item.c_mag[l][j];
-      end
-    end
+    vif.in_r_sign <= r_sign;
+    vif.in_r_mag <= r_mag;
+    vif.in_c_sign <= c_sign;
+    vif.in_c_mag <= c_mag;
   endtask
 
   task run(int total);
