@@ -3,8 +3,8 @@
 import argparse
 import hashlib
 import os
-import queue
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -13,18 +13,16 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
-from run_tests import read_list  # noqa: E402
+from run_tests import read_known, read_list  # noqa: E402
 
 TARGET = 90.0
 
-# Unroll testbench loops of up to 1024 passes because Verilator 5.052 drops
-# non-blocking writes to a variable bit select inside longer loops of a timed process.
 # Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
-# testbenches an order of magnitude slower.
+# testbenches an order of magnitude slower. Keep the default loop unrolling, because a
+# higher --unroll-count multiplies the C++ of the RTL loops and of the testbenches.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line",
-    "--unroll-count", "1024",
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
 ]
@@ -215,45 +213,60 @@ def skip_test(name, patterns):
 
 
 def run_priority(entry):
-    """Long top-level runs first, so that they do not finish last."""
-    name = entry[0]
-    if name.startswith("top_long"):
-        return 0
-    return 2 if name.startswith("top") else 3
+    """Top-level runs ahead of the builds still waiting, since they take most of the run time."""
+    return 0 if entry[0].startswith("top") else 2
 
 
 def schedule(keys, build_dir, jobs, threads, timeout, problems):
-    """Build and run on at most jobs slots, each run as soon as its testbench is built."""
-    tasks = queue.PriorityQueue()
-    lock = threading.Lock()
-    state = {"open": 0, "order": 0}
+    """Build and run on jobs processor slots, each run as soon as its testbench is built.
+
+    A build takes threads slots and a run one. The waiting task of the highest priority starts
+    as soon as enough slots are free, and nothing of a lower priority passes it.
+    """
+    threads = min(threads, jobs)
+    condition = threading.Condition()
+    state = {"free": jobs, "open": 0, "order": 0}
+    pending = []
     runs = []
 
     def put(priority, task):
-        with lock:
+        with condition:
             state["open"] += 1
             state["order"] += 1
-            tasks.put((priority, state["order"], task))
+            pending.append((priority, state["order"], task))
+            condition.notify_all()
 
-    def finish():
-        with lock:
+    def take():
+        with condition:
+            while True:
+                if state["open"] == 0:
+                    return None, 0
+                if pending:
+                    head = min(pending, key=lambda item: item[:2])
+                    slots = threads if head[2][0] == "build" else 1
+                    if state["free"] >= slots:
+                        pending.remove(head)
+                        state["free"] -= slots
+                        return head[2], slots
+                condition.wait()
+
+    def done(slots):
+        with condition:
+            state["free"] += slots
             state["open"] -= 1
-            done = state["open"] == 0
-        if done:
-            for index in range(jobs):
-                tasks.put((9, index, None))
+            condition.notify_all()
 
     def worker():
         while True:
-            _, _, task = tasks.get()
+            task, slots = take()
             if task is None:
                 return
             try:
                 work(task)
             except Exception as error:  # noqa: BLE001
-                with lock:
+                with condition:
                     problems.append(f"{task[0]} {task[1]}: {error!r}")
-            finish()
+            done(slots)
 
     def work(task):
         if task[0] == "build":
@@ -265,17 +278,17 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
                 if ok:
                     put(run_priority(entry), ("run", entry, executable))
                 else:
-                    with lock:
+                    with condition:
                         problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
         else:
             result = run(task[1], task[2], build_dir, timeout)
             entry, passed, code, _, _, log_file, seconds = result
-            with lock:
+            with condition:
                 runs.append(result)
             log(f"{'PASS' if passed else 'FAIL'} {entry[0]} seed {entry[1]} ({seconds:.0f} s)"
                 + ("" if passed else f": exit {code}, log {log_file}"))
 
-    # Start the testbench with the most runs first, since the top level builds longest
+    # Build the testbenches with the most runs first, since the top level builds longest
     order = sorted(keys, key=lambda k: -len(keys[k]))
     log(f"coverage: {len(order)} testbenches and {sum(len(g) for g in keys.values())} runs "
         f"on {jobs} jobs, {threads} threads a build")
@@ -411,6 +424,7 @@ def table(rows, header):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
                                                         "coverage"))
@@ -427,6 +441,7 @@ def main():
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
     exclusions = read_exclusions(args.exclusions)
+    known = read_known(args.known)
     entries = read_list(args.list)
     listed = {entry[0] for entry in entries}
     if args.only:
@@ -459,10 +474,14 @@ def main():
     if not args.report_only and source_digest() != start_digest:
         problems.append("rtl/ or dv/ changed during the run, so builds may differ in their sources")
 
-    # Keep the data of passing runs only
+    # Keep the data of passing runs only, and report known issues without failing on them
     data_files = []
+    known_failed = set()
     for entry, passed, code, data, _, log_file, _ in sorted(runs):
-        if not passed:
+        if not passed and entry[0] in known:
+            known_failed.add(entry[0])
+            log(f"KNOWN {entry[0]} seed {entry[1]}: {known[entry[0]]} (exit {code}, log {log_file})")
+        elif not passed:
             problems.append(f"{entry[0]} seed {entry[1]}: test failed (exit {code}, log {log_file})")
         elif data is None:
             problems.append(f"{entry[0]} seed {entry[1]}: no coverage data")
@@ -570,31 +589,32 @@ def main():
     unit_rows.append(["all", f"{percent(all_lines):.1f}", f"{percent(all_branches):.1f}", "", "", "", "",
                       "met" if total_met else "MISS"])
 
-    # Collect the cover points printed by the top-level tests
+    # Collect the cover points printed by the top-level tests, keeping the largest count of a test's seeds
     cover_totals = {}
     cover_by_test = {}
     for entry, passed, _, _, covers, _, _ in runs:
         if not passed:
             continue
+        counts = cover_by_test.setdefault(entry[0], {})
         for name, count in covers.items():
             cover_totals[name] = cover_totals.get(name, 0) + count
-            cover_by_test.setdefault(entry[0], {})[name] = count
+            counts[name] = max(counts.get(name, 0), count)
     top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
     cover_rows = []
-    top_tests = {entry[0] for entry in entries if entry[0].startswith("top")}
     for point, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
         for test in tests:
             if test not in listed:
                 problems.append(f"cover point {point} is required by {test}, which is not in the test list")
-            if test not in top_tests:
                 continue
             if test in cover_by_test:
                 count = cover_by_test[test].get(point, 0)
                 state = "hit" if count else "MISS"
+            elif test in known_failed:
+                count, state = "-", "known failure"
             else:
                 count, state = "-", "not run"
             cover_rows.append([point, test, count, state])
-            if state != "hit":
+            if state not in ("hit", "known failure"):
                 problems.append(f"cover point {point} in {test}: {state}")
     if not top_ran:
         problems.append("no top-level test ran, so no cover point was collected")
@@ -609,8 +629,9 @@ def main():
         seeds.setdefault(entry[0], []).append(str(entry[1]))
     report.append("Runs merged: " + ", ".join(f"{name} ({' '.join(seeds[name])})" for name in seeds))
     if not args.report_only:
+        peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1024
         report.append(f"Wall time: {time.time() - started:.0f} s on {args.jobs} jobs, "
-                      f"{args.threads} threads a build")
+                      f"{args.threads} threads a build, largest process {peak:.0f} MB")
     report.append("")
     report.append(table(file_rows, ["unit", "file", "lines", "%", "branches", "%", "target"]))
     report.append("")
@@ -627,6 +648,8 @@ def main():
     report.append("Uncovered lines and branch arms (annotated sources in " + annotated + ")")
     report.extend(missed)
     report.append("")
+    for name in sorted(known_failed):
+        report.append(f"known failure, not merged: {name}: {known[name]}")
     for problem in problems:
         report.append(f"problem: {problem}")
     if misses:
