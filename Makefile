@@ -24,7 +24,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 
 all: lint test elab
 
-ci: lint test pycheck elab formal mutants
+ci: lint test pycheck elab formal mutants coverage
 
 # The format check runs first and reports every file that differs from the formatter's
 # output, and the target fails on any of them after the linters have run.

@@ -1,7 +1,9 @@
 # Coverage target
 
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
-COVERAGE_THREADS ?= 2
+
+# Compile each testbench on 4 of the JOBS processor slots, so that two builds share 8 cores
+COVERAGE_THREADS ?= 4
 
 # Leave out the 2,000-block throughput runs, which take about an hour each in Verilator
 COVERAGE_SKIP ?= top_long*
