@@ -250,6 +250,7 @@ class imt_block_model;
 
   int       magnitude_sum;
   int       erased_count;
+  int       column_erased [128];
   imt_lane_model lane;
 
   function new();
@@ -260,11 +261,23 @@ class imt_block_model;
   function void load(bit [4:0] llr [16384], bit erase [16384], bit [4:0] gain);
     magnitude_sum = 0;
     erased_count = 0;
+    foreach (column_erased[c]) column_erased[c] = 0;
     for (int i = 0; i < 16384; i++) begin
       imt_code::condition(llr[i], gain, erase[i], c_sign[i/128][i%128], c_mag[i/128][i%128]);
       magnitude_sum += c_mag[i/128][i%128];
-      if (erase[i]) erased_count++;
+      if (erase[i]) begin
+        erased_count++;
+        column_erased[i%128]++;
+      end
     end
+  endfunction
+
+  // Count the columns that hold at least depth erased positions
+  function int full_columns(int depth);
+    int count;
+    count = 0;
+    foreach (column_erased[c]) if (column_erased[c] >= depth) count++;
+    return count;
   endfunction
 
   function int mean();

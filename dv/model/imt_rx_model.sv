@@ -58,6 +58,7 @@ class imt_rx_block;
   int              mean_entry;
   int              mean;
   int              erased;
+  int              full_columns;
   bit              low_confidence;
   bit              uncorrectable;
   bit              clean;
@@ -461,8 +462,13 @@ class imt_rx_model;
     decoder.load(llr, erase, b.settings.gain);
     b.mean = decoder.mean();
     b.erased = decoder.erased_count;
+    b.full_columns = decoder.full_columns(IMT_ERASE_COL_DEPTH);
     last_mean = b.mean;
-    b.low_confidence = b.mean < b.settings.floor_value || b.erased > b.settings.erase_limit;
+    b.low_confidence = b.mean < b.settings.floor_value || b.erased > b.settings.erase_limit
+                       || b.full_columns >= IMT_ERASE_COL_COUNT;
+    if (b.full_columns >= IMT_ERASE_COL_COUNT && b.erased <= b.settings.erase_limit
+        && b.mean >= b.settings.floor_value)
+      imt_cover::hit("low_confidence_by_columns");
     count_ties();
 
     clip = b.settings.clip[b.mean_entry];
