@@ -1,10 +1,13 @@
 // Conditioner unit testbench
 
 module tb_cond;
+  `include "imt_params.vh"
 
   localparam int LANES = 160;
   localparam int BLOCK = 16384;
   localparam int DELAY = 3;
+  localparam int COLUMNS = 128;
+  localparam int GROUP = 20;
   localparam longint WATCHDOG = 1_000_000;
 
   logic         clk = 1'b0;
@@ -105,6 +108,10 @@ module tb_cond;
   int          m_prev_mean;
   longint      m_sum;
   longint      m_erased;
+  int          m_column [COLUMNS];
+  longint      m_next;
+  int          m_full_log [$];
+  bit          m_flag_log [$];
 
   // Stimulus controls
   int          llr_mode;
@@ -114,6 +121,10 @@ module tb_cond;
   int          force_magnitude;
   int          low_lane_budget;
   bit          erase_all;
+  longint      word_pos;
+  bit          erase_planned;
+  bit          erase_plan [longint];
+  int          start_lanes [] = '{0, 37, 90, 159};
 
   function automatic void fail(string what);
     errors++;
@@ -150,6 +161,8 @@ module tb_cond;
     longint sum_start = 0;
     longint erased_start = 0;
     int gain_start = cfg_gain;
+    int column_end [COLUMNS] = '{default: 0};
+    int column_start [COLUMNS] = '{default: 0};
 
     frm_valid = valid;
     frm_sob = sob;
@@ -161,6 +174,8 @@ module tb_cond;
     frm_epoch = epoch;
     frm_erase = ($urandom_range(0, 99) < erase_pct) ? 8'($urandom) : 8'h00;
     if (erase_all) frm_erase = 8'hFF;
+    if (erase_planned)
+      for (int g = 0; g < LANES / GROUP; g++) frm_erase[g] = erase_plan.exists(word_pos / GROUP + g);
     for (int i = 0; i < LANES; i++) frm_llr[i*5 +: 5] = pick_llr();
     if (llr_mode == 3 && low_lane_budget > 0 && valid) begin
       frm_llr[159*5 +: 5] = 5'(force_magnitude - 1);
@@ -185,10 +200,12 @@ module tb_cond;
       if (in_end) begin
         sum_end += cm;
         erased_end += erased;
+        if (erased) column_end[(m_next + i) % COLUMNS]++;
       end
       if (in_start) begin
         sum_start += cm;
         erased_start += erased;
+        if (erased) column_start[(i - sob_lane) % COLUMNS]++;
       end
     end
     e.sob = sob;
@@ -199,7 +216,12 @@ module tb_cond;
       longint total = m_sum + sum_end;
       longint erased_total = m_erased + erased_end;
       int mean = total >> 14;
-      e.low_conf = mean < m_floor || erased_total > m_limit;
+      int full = 0;
+      if (m_next + eob_lane != BLOCK - 1) fail($sformatf("model places the block end at %0d", m_next + eob_lane));
+      for (int c = 0; c < COLUMNS; c++) if (m_column[c] + column_end[c] >= IMT_ERASE_COL_DEPTH) full++;
+      e.low_conf = mean < m_floor || erased_total > m_limit || full >= IMT_ERASE_COL_COUNT;
+      m_full_log.push_back(full);
+      m_flag_log.push_back(e.low_conf);
       e.clip = m_table[m_prev_mean*10 +: 5];
       e.scale = m_table[m_prev_mean*10 + 5 +: 5];
       e.lost = lost;
@@ -210,11 +232,15 @@ module tb_cond;
     end else if (m_open) begin
       m_sum += sum_end;
       m_erased += erased_end;
+      for (int c = 0; c < COLUMNS; c++) m_column[c] += column_end[c];
+      m_next += LANES;
     end
     if (sob) begin
       m_open = 1;
       m_sum = sum_start;
       m_erased = erased_start;
+      m_column = column_start;
+      m_next = LANES - sob_lane;
       m_gain = cfg_gain;
       m_floor = cfg_floor;
       m_limit = cfg_erase_limit;
@@ -323,6 +349,7 @@ module tb_cond;
         next_start = block_end + 1 + $urandom_range(0, max_gap);
         sent++;
       end
+      word_pos = pos;
       present(1, sob, sob_lane, eob, eob_lane, lost, miss, epoch);
       if (eob) begin
         lost = $urandom_range(0, 1);
@@ -334,6 +361,103 @@ module tb_cond;
     end
     present(0, 0, 0, 0, 0, 0, 0, 0);
     repeat (DELAY + 2) step();
+  endtask
+
+
+  // Erase the 20-lane group that holds block bit 128 row + column of the block starting at start
+  function automatic void erase_at(longint start, int row, int column);
+    erase_plan[(start + COLUMNS * row + column) / GROUP] = 1;
+  endfunction
+
+  // Count the erased positions of each column that the plan gives the block starting at start
+  function automatic void plan_profile(longint start, output int full, output int deepest, output int erased);
+    int depth [COLUMNS] = '{default: 0};
+    full = 0;
+    deepest = 0;
+    erased = 0;
+    foreach (erase_plan[g])
+      for (longint p = g * GROUP; p < g * GROUP + GROUP; p++)
+        if (p >= start && p < start + BLOCK) begin
+          depth[(p - start) % COLUMNS]++;
+          erased++;
+        end
+    foreach (depth[c])
+      if (depth[c] >= IMT_ERASE_COL_DEPTH) full++;
+      else if (depth[c] > deepest) deepest = depth[c];
+  endfunction
+
+  // Add four groups, three at one column and one shifted, until the block has wanted_full erasure-full columns
+  function automatic bit plan_four_rows(longint start, int wanted_full);
+    bit saved [longint] = erase_plan;
+    for (int attempt = 0; attempt < 5000; attempt++) begin
+      int row = $urandom_range(1, 100);
+      int column = $urandom_range(20, 100);
+      int full;
+      int deepest;
+      int erased;
+      erase_plan = saved;
+      for (int k = 0; k < 3; k++) erase_at(start, row + 5 * k, column);
+      erase_at(start, $urandom_range(1, 126), column + $urandom_range(0, 38) - 19);
+      plan_profile(start, full, deepest, erased);
+      if (full == wanted_full) return 1;
+    end
+    erase_plan = saved;
+    return 0;
+  endfunction
+
+  // Add groups at an edge column of the edge row and of three other rows, so that as many columns
+  // as possible up to most are erasure-full and another column holds one erasure less. The block
+  // start fixes which counts the 20-lane groups can reach, so fewer are tried in turn.
+  function automatic int plan_edge_column(longint start, bit last, int most);
+    bit saved [longint] = erase_plan;
+    for (int wanted = most; wanted >= 0; wanted--)
+      for (int attempt = 0; attempt < 2000; attempt++) begin
+        int full;
+        int deepest;
+        int erased;
+        erase_plan = saved;
+        erase_at(start, last ? 127 : 0, last ? 127 : 0);
+        for (int k = 0; k < 3; k++) erase_at(start, $urandom_range(1, 120), last ? 127 : 0);
+        plan_profile(start, full, deepest, erased);
+        if (full == wanted && deepest == IMT_ERASE_COL_DEPTH - 1) return full;
+      end
+    erase_plan = saved;
+    return -1;
+  endfunction
+
+  // Add a run of groups that covers block bits first..last
+  function automatic void plan_run(longint start, int first, int last);
+    for (longint p = start + first; p <= start + last; p++) erase_plan[p / GROUP] = 1;
+  endfunction
+
+  // Send the planned blocks and check that the model saw the planned columns and flags
+  task automatic send_planned(string name, int count, int first_gap, bit flagged [$]);
+    int full [$];
+    int erased [$];
+    m_full_log.delete();
+    m_flag_log.delete();
+    for (int b = 0; b < count; b++) begin
+      int f;
+      int deepest;
+      int e;
+      plan_profile(first_gap + longint'(b) * BLOCK, f, deepest, e);
+      full.push_back(f);
+      erased.push_back(e);
+      $display("[%0t] case %s: block %0d at lane %0d, %0d erased, %0d erasure-full columns, deepest other column %0d",
+               $time, name, b, (first_gap + b * BLOCK) % LANES, e, f, deepest);
+    end
+    erase_planned = 1;
+    send_blocks(count, first_gap, 0);
+    erase_planned = 0;
+    erase_plan.delete();
+    if (m_full_log.size() != count) fail($sformatf("case %s: %0d blocks ended, %0d sent", name, m_full_log.size(), count));
+    else
+      for (int b = 0; b < count; b++) begin
+        if (m_full_log[b] != full[b])
+          fail($sformatf("case %s: model counts %0d erasure-full columns in block %0d, plan %0d", name, m_full_log[b], b, full[b]));
+        if (m_flag_log[b] != flagged[b])
+          fail($sformatf("case %s: model flag %0d in block %0d, case wants %0d", name, m_flag_log[b], b, flagged[b]));
+      end
   endtask
 
   initial begin
@@ -358,6 +482,7 @@ module tb_cond;
     cfg_change_pct = 0;
     low_lane_budget = 0;
     erase_all = 0;
+    erase_planned = 0;
 
     // Most negative code, default settings, first block uses entry 15
     start_run("most negative code, back-to-back blocks");
@@ -431,7 +556,61 @@ module tb_cond;
     cfg_erase_limit = 15'd16383;
     send_blocks(1, 3, 0);
 
-    $display("checked %0d words, %0d blocks, %0d low-confidence", words_checked, blocks_checked, low_conf_seen);
+
+    // Erasure-full columns against the column rule, with the other two rules out of reach
+    start_run("erasure-full columns at several block starts");
+    llr_mode = 0;
+    erase_pct = 0;
+    erase_all = 0;
+    gap_pct = 5;
+    cfg_gain = 8;
+    cfg_floor = 0;
+    cfg_erase_limit = 15'd16384;
+    foreach (start_lanes[i]) begin
+      int first_gap = start_lanes[i];
+      longint next = first_gap + BLOCK;
+      // Four columns of four in the first block and fewer in the second, which starts inside an
+      // erased group, so the word between them is erased on both sides of the boundary
+      erase_at(next, 0, 0);
+      if (!plan_four_rows(first_gap, IMT_ERASE_COL_COUNT)) fail("no plan with four erasure-full columns");
+      if (plan_edge_column(next, 0, IMT_ERASE_COL_COUNT - 1) < 0) fail("no plan below the column count");
+      send_planned($sformatf("four then fewer full columns, first block at lane %0d", first_gap), 2, first_gap,
+                   '{1'b1, 1'b0});
+    end
+
+    // One column short of the count, with erasures in the first and last word. Three full columns
+    // need a block start of 3 modulo 4 that does not put a group boundary at column 127.
+    start_run("three erasure-full columns and one column of three");
+    cfg_floor = 0;
+    cfg_erase_limit = 15'd16384;
+    erase_at(35, 0, 60);
+    if (plan_edge_column(35, 1, IMT_ERASE_COL_COUNT - 1) != IMT_ERASE_COL_COUNT - 1)
+      fail("no plan with three erasure-full columns");
+    send_planned("three full columns, block at lane 35", 1, 35, '{1'b0});
+
+    // Single runs of erasures with the limit raised above them
+    start_run("single erasure runs against the column rule");
+    cfg_floor = 0;
+    cfg_erase_limit = 15'd1000;
+    plan_run(40, BLOCK - 384, BLOCK - 1);
+    send_planned("run of 384 at the block end", 1, 40, '{1'b0});
+    plan_run(76, 0, 383);
+    send_planned("run of 384 at the block start", 1, 76, '{1'b0});
+    plan_run(20, 6000, 6399);
+    send_planned("run of 400 inside the block", 1, 20, '{1'b1});
+
+    // Erased count at the limit with the column rule silent
+    start_run("single run against the limit");
+    cfg_floor = 0;
+    cfg_erase_limit = 15'd384;
+    plan_run(40, BLOCK - 384, BLOCK - 1);
+    send_planned("run of 384 at a limit of 384", 1, 40, '{1'b0});
+    cfg_erase_limit = 15'd383;
+    plan_run(40, BLOCK - 384, BLOCK - 1);
+    send_planned("run of 384 at a limit of 383", 1, 40, '{1'b1});
+
+    $display("checked %0d words, %0d blocks, %0d low-confidence, %0d errors", words_checked, blocks_checked,
+             low_conf_seen, errors);
     if (errors == 0 && blocks_checked > 0 && low_conf_seen > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
