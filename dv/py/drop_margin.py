@@ -21,12 +21,6 @@ def field_distance(decisions, align):
     return (decisions[:, 0, :fm.ALIGN_BITS] != align).sum(axis=1)
 
 
-def decode(code_llr, clip, scale):
-    cs, cm, _ = fx.condition(code_llr, fx.GAIN_DEFAULT)
-    dec, _ = fx.decode_fixed(cs, cm, clip, scale, fm.ALPHA_DEFAULT, fm.BETA_DEFAULT, early_term=True)
-    return dec
-
-
 def wrong_phases(align_word, threshold):
     """Smallest decoded distance at every false marker of a clean all-zero payload, per LLR magnitude."""
     align = fm.align_bits(align_word)
@@ -39,13 +33,13 @@ def wrong_phases(align_word, threshold):
     if not starts:
         return [], []
     bits = np.stack([stream[start:start + block].reshape(fm.ROWS, fm.N) for start in starts])
-    clip_table, _ = fx.mean_table(fx.CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
+    clip_table, _ = fx.default_mean_table()
     smallest = []
     for code in CLEAN_CODES:
         llr = np.where(bits == 1, -code, code)
         _, _, mean = fx.condition(llr, fx.GAIN_DEFAULT)
         clip = clip_table[np.minimum(fx.MEAN_ENTRIES - 1, mean)]
-        dec = decode(llr, clip, np.full(len(starts), fm.SCALE_DEFAULT))
+        dec = fx.decode_codes(llr, clip, np.full(len(starts), fm.SCALE_DEFAULT))
         smallest.append(int(field_distance(dec, align).min()))
     return [start - block for start in starts], smallest
 
@@ -56,9 +50,9 @@ def true_phase(ebn0, blocks, seed, align_word):
     payload, code = fm.make_blocks(rng, blocks, align_word)
     llr = fx.quantize(fm.channel_llr(rng, code, ebn0), fm.LLR_SCALE_DEFAULT)
     _, _, mean = fx.condition(llr, fx.GAIN_DEFAULT)
-    clip_table, scale_table = fx.mean_table(fx.CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
+    clip_table, scale_table = fx.default_mean_table()
     clip, scale, _ = fx.block_parameters(mean, fx.MEAN_ENTRIES - 1, clip_table, scale_table)
-    dec = decode(llr, clip, scale)
+    dec = fx.decode_codes(llr, clip, scale)
     ber = np.count_nonzero(fm.payload_of(dec) != payload) / payload.size
     return field_distance(dec, fm.align_bits(align_word)), ber
 

@@ -23,10 +23,12 @@ def quantize(llr, llr_scale):
     return np.clip(np.rint(llr * llr_scale), LLR_MIN, LLR_MAX).astype(np.int64)
 
 
-def condition(code, gain):
-    """Return sign, magnitude and block mean of the conditioned LLRs."""
+def condition(code, gain, erased=None):
+    """Return sign, magnitude and block mean of the conditioned LLRs, erased positions at magnitude 0."""
     sign = (code < 0).astype(np.uint8)
     mag = np.minimum(CMAG_MAX, (np.abs(np.maximum(code, -CMAG_MAX)) * gain + 4) >> 3)
+    if erased is not None:
+        mag = np.where(erased, 0, mag)
     count = code.shape[0]
     mean = mag.reshape(count, -1).sum(axis=1) >> 14
     return sign, mag, mean
@@ -35,6 +37,10 @@ def condition(code, gain):
 def mean_table(clip_base, scale):
     clip = np.minimum(RMAG_MAX, clip_base + CLIP_STEP * np.arange(MEAN_ENTRIES))
     return clip, np.full(MEAN_ENTRIES, scale)
+
+
+def default_mean_table():
+    return mean_table(CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
 
 
 def block_parameters(mean, previous_mean, clip_table, scale_table):
@@ -114,6 +120,13 @@ def decode_fixed(cs, cm, clip, scale, alpha_codes, beta_codes, early_term=False)
             rs = fm.from_lines(next_rs, count, column_pass)
             rm = fm.from_lines(next_rm, count, column_pass)
     return final, passes
+
+
+def decode_codes(code, clip, scale, alpha=fm.ALPHA_DEFAULT, beta=fm.BETA_DEFAULT, erased=None):
+    """Condition (B, 128, 128) input codes at the default gain and decode them with early termination."""
+    cs, cm, _ = condition(code, GAIN_DEFAULT, erased)
+    dec, _ = decode_fixed(cs, cm, clip, scale, alpha, beta, early_term=True)
+    return dec
 
 
 def main():

@@ -28,11 +28,9 @@ def trial(rng, alpha, beta, burst_min, burst_max):
     erased[start // GROUP * GROUP:min(block, ((start + length - 1) // GROUP + 1) * GROUP)] = True
 
     # Condition and decode at the table entry of a clean block
-    cs, cm, _ = fx.condition(llr.reshape(1, fm.ROWS, fm.N), fx.GAIN_DEFAULT)
-    cm = np.where(erased.reshape(1, fm.ROWS, fm.N), 0, cm)
-    clip_table, _ = fx.mean_table(fx.CLIP_BASE_DEFAULT, fm.SCALE_DEFAULT)
-    dec, _ = fx.decode_fixed(cs, cm, np.array([clip_table[MEAN_ENTRY]]), np.array([fm.SCALE_DEFAULT]),
-                             alpha, beta, early_term=True)
+    clip_table, _ = fx.default_mean_table()
+    dec = fx.decode_codes(llr.reshape(1, fm.ROWS, fm.N), np.array([clip_table[MEAN_ENTRY]]),
+                          np.array([fm.SCALE_DEFAULT]), alpha, beta, erased.reshape(1, fm.ROWS, fm.N))
     codeword = fx.other_syndromes_zero(dec, True)[0] and fx.other_syndromes_zero(dec, False)[0]
     return codeword and np.count_nonzero(fm.payload_of(dec) != payload) > 0
 
