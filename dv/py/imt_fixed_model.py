@@ -65,7 +65,7 @@ def siso_fixed(rs, rm, cs, cm, alpha, beta, clip, last):
     r_pos = np.take_along_axis(np.concatenate([r_val, pad], axis=1), positions, axis=1)
     m_pos = np.take_along_axis(np.concatenate([rm, pad], axis=1), positions, axis=1)
 
-    # Give beta only where the input carried a reliability
+    # Give beta only where R holds a reliability
     no_comp = np.where(m_pos == 0, 0, d_pos * beta)
     w_pos = np.where(has_comp, d_pos * (comp_metric - best_metric[:, None]) - r_pos, no_comp)
     extrinsic = fm.scatter(np.where(rm == 0, 0, delta * beta), positions, w_pos)
