@@ -49,6 +49,13 @@ module imt_llr_cond (
   localparam [PROD_W-1:0] ROUND_HALF = 9'd4;
   localparam [IMT_MEAN_W-1:0] FIRST_ENTRY = 4'd15;
   localparam [PROD_W-ROUND_SHIFT-1:0] ROUNDED_MAX = 6'd15;
+  localparam integer COLS = IMT_N;
+  localparam integer COL_W = IMT_ROW_IDX_W;
+  localparam integer HIGH_LANES = LANES - COLS;
+  localparam integer PHASE_STEP = LANES % COLS;
+  localparam integer COL_CNT_W = 3;
+  localparam [COL_CNT_W-1:0] COL_DEPTH = IMT_ERASE_COL_DEPTH[COL_CNT_W-1:0];
+  localparam [COL_CNT_W-1:0] COL_COUNT = IMT_ERASE_COL_COUNT[COL_CNT_W-1:0];
 
   integer                          lane;
   integer                          group;
@@ -182,6 +189,60 @@ module imt_llr_cond (
     end
   end
 
+  // Track the column of lane 0 in the open block
+  reg  [COL_W-1:0] cnd_phase_q;
+  wire [COL_W-1:0] phase_start = ~cnd_sob_lane_c1[COL_W-1:0] + 1'b1;
+  wire [COL_W-1:0] phase_end = cnd_eob_c1 ? ~cnd_eob_lane_c1[COL_W-1:0] : cnd_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnd_phase_q <= {COL_W{1'b0}};
+    end else if (cnd_sob_c1) begin
+      cnd_phase_q <= phase_start + PHASE_STEP[COL_W-1:0];
+    end else if (cnd_valid_c1) begin
+      cnd_phase_q <= cnd_phase_q + PHASE_STEP[COL_W-1:0];
+    end
+  end
+
+  // Rotate the erased lanes of each part onto the block columns
+  function [COLS-1:0] rotate_left;
+    input [COLS-1:0] bits;
+    input [COL_W-1:0] amount;
+    integer level;
+    begin
+      rotate_left = bits;
+      for (level = 0; level < COL_W; level = level + 1) begin
+        if (amount[level]) begin
+          rotate_left = (rotate_left << (1 << level)) | (rotate_left >> (COLS - (1 << level)));
+        end
+      end
+    end
+  endfunction
+
+  reg  [LANES-1:0] erased_end;
+  reg  [LANES-1:0] erased_start;
+  wire [ COLS-1:0] hit_end_low_d;
+  wire [ COLS-1:0] hit_end_high_d;
+  wire [ COLS-1:0] hit_start_low_d;
+  wire [ COLS-1:0] hit_start_high_d;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      erased_end[lane]   = cnd_erase_c1[lane/SPAN] && cnd_end_mask_c1[lane];
+      erased_start[lane] = cnd_erase_c1[lane/SPAN] && cnd_start_mask_c1[lane];
+    end
+  end
+
+  // Lanes 128 and up fall on the columns of lanes 0 to 31
+  assign hit_end_low_d = rotate_left(erased_end[COLS-1:0], phase_end);
+  assign hit_end_high_d = rotate_left(
+      {{COLS - HIGH_LANES{1'b0}}, erased_end[LANES-1:COLS]}, phase_end
+  );
+  assign hit_start_low_d = rotate_left(erased_start[COLS-1:0], phase_start);
+  assign hit_start_high_d = rotate_left(
+      {{COLS - HIGH_LANES{1'b0}}, erased_start[LANES-1:COLS]}, phase_start
+  );
+
   // Add the 20 lanes of a group in a balanced tree
   function [GROUP_SUM_W-1:0] tree_sum;
     input [SPAN*GROUP_SUM_W-1:0] terms;
@@ -266,6 +327,18 @@ module imt_llr_cond (
     cnd_cnt_start_c2 <= cnd_cnt_start_d;
     cnd_mag_c2       <= cnd_mag_c1;
     cnd_sign_c2      <= cnd_sign_c1;
+  end
+
+  reg [COLS-1:0] cnd_hit_end_low_c2;
+  reg [COLS-1:0] cnd_hit_end_high_c2;
+  reg [COLS-1:0] cnd_hit_start_low_c2;
+  reg [COLS-1:0] cnd_hit_start_high_c2;
+
+  always @(posedge clk) begin
+    cnd_hit_end_low_c2    <= hit_end_low_d;
+    cnd_hit_end_high_c2   <= hit_end_high_d;
+    cnd_hit_start_low_c2  <= hit_start_low_d;
+    cnd_hit_start_high_c2 <= hit_start_high_d;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -354,6 +427,72 @@ module imt_llr_cond (
     end
   end
 
+  // Count the erased positions of each column, saturating at the depth
+  function [COL_CNT_W-1:0] add_hits;
+    input [COL_CNT_W-1:0] count;
+    input low;
+    input high;
+    reg [COL_CNT_W-1:0] total;
+    begin
+      total = count + {{COL_CNT_W - 1{1'b0}}, low} + {{COL_CNT_W - 1{1'b0}}, high};
+      add_hits = total > COL_DEPTH ? COL_DEPTH : total;
+    end
+  endfunction
+
+  // Tally the erasure-full columns in a saturating tree
+  function enough_full;
+    input [COLS-1:0] full;
+    reg [COLS*COL_CNT_W-1:0] level;
+    reg [COL_CNT_W:0] pair_sum;
+    integer count;
+    integer pair;
+    begin
+      for (pair = 0; pair < COLS; pair = pair + 1) begin
+        level[pair*COL_CNT_W+:COL_CNT_W] = {{COL_CNT_W - 1{1'b0}}, full[pair]};
+      end
+      for (count = COLS; count > 1; count = count >> 1) begin
+        for (pair = 0; pair < count >> 1; pair = pair + 1) begin
+          pair_sum = {1'b0, level[2*pair*COL_CNT_W+:COL_CNT_W]}
+              + {1'b0, level[(2*pair+1)*COL_CNT_W+:COL_CNT_W]};
+          level[pair*COL_CNT_W+:COL_CNT_W] = pair_sum > {1'b0, COL_COUNT} ? COL_COUNT
+              : pair_sum[COL_CNT_W-1:0];
+        end
+      end
+      enough_full = level[0+:COL_CNT_W] == COL_COUNT;
+    end
+  endfunction
+
+  reg     [COLS*COL_CNT_W-1:0] cnd_col_cnt_q;
+  reg     [COLS*COL_CNT_W-1:0] col_cnt_end;
+  reg     [COLS*COL_CNT_W-1:0] col_cnt_start;
+  reg     [          COLS-1:0] col_full;
+  wire                         block_cols_full = enough_full(col_full);
+  integer                      col;
+
+  always @(*) begin
+    for (col = 0; col < COLS; col = col + 1) begin
+      col_cnt_end[col*COL_CNT_W+:COL_CNT_W] =
+          add_hits(cnd_col_cnt_q[col*COL_CNT_W+:COL_CNT_W], cnd_hit_end_low_c2[col],
+                   cnd_hit_end_high_c2[col]);
+      col_cnt_start[col*COL_CNT_W+:COL_CNT_W] =
+          add_hits({COL_CNT_W{1'b0}}, cnd_hit_start_low_c2[col], cnd_hit_start_high_c2[col]);
+      col_full[col] = col_cnt_end[col*COL_CNT_W+:COL_CNT_W] == COL_DEPTH;
+    end
+  end
+
+  // Apply the three low-confidence rules
+  wire block_low_conf = block_mean < cnd_floor_q || block_erased > cnd_limit_q || block_cols_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnd_col_cnt_q <= {COLS * COL_CNT_W{1'b0}};
+    end else if (cnd_sob_c2) begin
+      cnd_col_cnt_q <= col_cnt_start;
+    end else if (cnd_valid_c2) begin
+      cnd_col_cnt_q <= col_cnt_end;
+    end
+  end
+
   // Output stage
   always @(posedge clk) begin
     cnd_c_sign <= cnd_sign_c2;
@@ -379,7 +518,7 @@ module imt_llr_cond (
       cnd_sob_lane        <= cnd_sob_c2 ? cnd_sob_lane_c2 : {LANE_W{1'b0}};
       cnd_eob             <= cnd_eob_c2;
       cnd_eob_lane        <= cnd_eob_c2 ? cnd_eob_lane_c2 : {LANE_W{1'b0}};
-      cnd_blk_low_conf    <= cnd_eob_c2 && (block_mean < cnd_floor_q || block_erased > cnd_limit_q);
+      cnd_blk_low_conf    <= cnd_eob_c2 && block_low_conf;
       cnd_blk_clip        <= cnd_eob_c2 ? entry[IMT_PARAM_W-1:0] : {IMT_PARAM_W{1'b0}};
       cnd_blk_scale       <= cnd_eob_c2 ? entry[2*IMT_PARAM_W-1:IMT_PARAM_W] : {IMT_PARAM_W{1'b0}};
       cnd_blk_lock_lost   <= cnd_eob_c2 && cnd_lost_c2;

@@ -16,7 +16,11 @@ module imt_cond_checker (
   input logic [7:0]   cnd_eob_lane_c1,
   input logic [159:0] cnd_end_mask_c1,
   input logic [159:0] cnd_start_mask_c1,
+  input logic         cnd_sob_c2,
   input logic         cnd_eob_c2,
+  input logic [6:0]   cnd_phase_q,
+  input logic [383:0] cnd_col_cnt_q,
+  input logic         block_cols_full,
   input logic [17:0]  block_sum,
   input logic [14:0]  block_erased,
   input logic         cnd_eob,
@@ -26,11 +30,17 @@ module imt_cond_checker (
   localparam int LANES = 160;
   localparam int MAX_SUM = 15 * 16384;
   localparam int MAX_ERASED = 16384;
+  localparam int COLS = 128;
+  localparam int COL_DEPTH = 4;
 
   logic [159:0] frm_sign;
   logic         erased_nonzero;
   logic [159:0] end_owner;
   logic [159:0] start_owner;
+  logic         count_over;
+  logic         count_over_start;
+  int           phase_at_start;
+  int           phase_at_end;
 
   always_comb begin
     erased_nonzero = 1'b0;
@@ -40,6 +50,14 @@ module imt_cond_checker (
       start_owner[i] = cnd_sob_c1 && i >= cnd_sob_lane_c1;
       if (cnd_erase_c1[i/20] && cnd_mag_c1[i*4 +: 4] != 4'd0) erased_nonzero = 1'b1;
     end
+    count_over = 1'b0;
+    count_over_start = 1'b0;
+    for (int c = 0; c < COLS; c++) begin
+      if (cnd_col_cnt_q[c*3 +: 3] > COL_DEPTH) count_over = 1'b1;
+      if (cnd_col_cnt_q[c*3 +: 3] > 2) count_over_start = 1'b1;
+    end
+    phase_at_start = (LANES - int'(cnd_sob_lane_c1)) % COLS;
+    phase_at_end = (2 * COLS - 1 - int'(cnd_eob_lane_c1)) % COLS;
   end
 
   // Erased lanes carry magnitude zero
@@ -70,6 +88,21 @@ module imt_cond_checker (
   a_sum_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     cnd_eob_c2 |-> (block_sum <= MAX_SUM && block_erased <= MAX_ERASED));
 
+  // Column counts saturate at the depth, and a block start leaves at most two per column
+  a_col_count_range: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    !count_over);
+  a_col_count_restart: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    cnd_sob_c2 |=> !count_over_start);
+
+  // Lane 0 of the word after a block start lies 160 positions past it, and the last lane of a
+  // block lies in column 127
+  a_phase_after_start: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    cnd_sob_c1 |=> int'(cnd_phase_q) == $past(phase_at_start));
+  a_phase_at_end: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    cnd_eob_c1 |-> int'(cnd_phase_q) == phase_at_end);
+
+  c_cols_full: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    cnd_eob_c2 && block_cols_full);
   c_end_and_start: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) cnd_sob && cnd_eob);
   c_valid_in: cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_valid);
 
@@ -91,7 +124,11 @@ bind imt_llr_cond imt_cond_checker u_cond_checker (
   .cnd_eob_lane_c1   (cnd_eob_lane_c1),
   .cnd_end_mask_c1   (cnd_end_mask_c1),
   .cnd_start_mask_c1 (cnd_start_mask_c1),
+  .cnd_sob_c2        (cnd_sob_c2),
   .cnd_eob_c2        (cnd_eob_c2),
+  .cnd_phase_q       (cnd_phase_q),
+  .cnd_col_cnt_q     (cnd_col_cnt_q),
+  .block_cols_full   (block_cols_full),
   .block_sum         (block_sum),
   .block_erased      (block_erased),
   .cnd_eob           (cnd_eob),
