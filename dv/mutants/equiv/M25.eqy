@@ -18,7 +18,9 @@ setattr -set init 15'h7fff w:u_cond.cnd_erased_q
 # partition, started from reset, so the proof sees that a block end always
 # follows the start that reloads the count. The end-of-block term of the lane
 # masks is the same net as the input of the end flag, and as a matched net it
-# would cut the filter out of that partition.
+# would cut the filter out of that partition. The combined low-confidence term
+# holds the erased total and is sampled only in a block-end word, so it stays
+# unmatched like the total.
 [match imt_llr_cond_contract]
 gold-nomatch sob_seen
 gate-nomatch sob_seen
@@ -40,6 +42,8 @@ gold-nomatch u_cond.block_erased
 gate-nomatch u_cond.block_erased
 gold-nomatch u_cond.end_cut
 gate-nomatch u_cond.end_cut
+gold-nomatch u_cond.block_low_conf
+gate-nomatch u_cond.block_low_conf
 
 [strategy sat]
 use sat
