@@ -232,16 +232,43 @@ Conditioner pipeline
    * - S + 2
      - 2
      - Sums of masked magnitudes and erased lanes per 20-lane group, each a
-       balanced tree of pairwise adds
+       balanced tree of pairwise adds, and the erased lanes of each part
+       rotated onto the 128 columns
    * - S + 3
      - 3
-     - ``cnd_*`` word, block totals, mean, low-confidence flag and table entry
-       with ``cnd_eob``
+     - ``cnd_*`` word, block totals, column counts, mean, low-confidence flag
+       and table entry with ``cnd_eob``
 
 The lane masks are formed in cycle S from ``frm_sob_lane``,
 ``frm_eob_lane`` and the next state of the open-block flag, and registered
 beside the magnitudes. The group sums therefore start from registers and
 never wait for a lane comparison.
+
+The column rule of the low-confidence flag counts the erased positions of
+each column. Lane i of a word lies in column (i + p) mod 128, where p is the
+column of lane 0. For the part of a word that starts a block, p is
+-``frm_sob_lane`` mod 128. For the part that ends a block, p is
+127 - ``frm_eob_lane`` mod 128, because the last bit of a block is in column
+127. In the other words p comes from a register that is loaded at each block
+start and advances by 32 (160 mod 128) with every valid word. Each part of a
+word takes p from its own lane mark, because the next block can start anywhere
+after the end of the last one.
+
+Stage 2 rotates lanes 0 to 127 and lanes 128 to 159 of each part by p, each
+in a 128-bit rotator of seven mux levels, so a column gets at most two hits
+from one part. Stage 3 adds the hits of the ending part to a 3-bit count per
+column that saturates at ERASE_COL_DEPTH (4), and restarts the counts with the
+starting part in the word of a block start. In the block-end word a tree of
+saturating adds counts the columns whose count reaches 4, stopping at
+ERASE_COL_COUNT (4). The tree has seven levels of 3-bit adds and shares the
+stage with the 15-bit erased total. The counts and p are reset with the
+receive reset.
+
+Note that an erase flag covers 20 lanes and p moves by 32, so inside a block
+the column runs that an erase flag hits start at columns that are equal
+mod 4. The number of erasure-full columns is then a multiple of 4, unless an
+erased group is cut by the block start or end. A test of exactly 3 full
+columns must therefore place a block boundary inside an erased group.
 
 The settings sampled in cycle S take effect at stage 3 of the same word, after
 the block that ends in that word has been closed with its own settings. The
@@ -290,7 +317,9 @@ output cycle by cycle. Bound checkers carry the assertions.
        equal to their offsets
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
-       masks equal to the block marks of their word, block sums in range
+       masks equal to the block marks of their word, block sums in range,
+       column counts at most 4 and at most 2 after a block start, the column
+       of lane 0 after a block start and at a block end
 
 The synthesis results of both units are given in the chapter
 "Implementation", section "Results". The units have not been laid out.

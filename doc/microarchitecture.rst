@@ -36,7 +36,8 @@ Units
      - Marker search at 160 offsets, hunt, verify and lock, block marks, flags,
        quality drop, fixed delay line
    * - imt_llr_cond
-     - Requantization, erasure, block mean, low-confidence flag, mean table
+     - Requantization, erasure, block mean, erased positions per column,
+       low-confidence flag, mean table
    * - imt_blk_buf
      - Row assembler, input buffer, load engine, two working blocks in banked
        registers, output buffer, RAM wrappers
