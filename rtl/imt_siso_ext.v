@@ -21,6 +21,7 @@ module imt_siso_ext (
     input  wire [127:0] ext_y_s11,
     input  wire [127:0] ext_cs_s13,
     input  wire [511:0] ext_cm_s13,
+    input  wire [127:0] ext_rel_zero_s13,
     input  wire [  4:0] ext_alpha_s11,
     input  wire [  4:0] ext_beta_s11,
     input  wire [  4:0] ext_clip_s11,
@@ -256,6 +257,7 @@ module imt_siso_ext (
     reg signed [W_W-1:0] gap;
     reg signed [W_W-1:0] rv;
     reg signed [W_W-1:0] w;
+    reg [PARAM_W-1:0] slot_beta;
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_dec = ext_slot_y_s11[s] ^ ext_indd_s11[s];
       gap = $signed({2'b00, ext_mc_s11[s*METRIC_W+:METRIC_W]}) - $signed({2'b00, ext_md_s11});
@@ -263,8 +265,9 @@ module imt_siso_ext (
       if (slot_dec) gap = -gap;
       if (ext_slot_y_s11[s]) rv = -rv;
       w = gap - rv;
+      slot_beta = (ext_slot_rel_s11[s*REL_W+:REL_W] == {REL_W{1'b0}}) ? {PARAM_W{1'b0}} : ext_beta_s11;
       if (!ext_has_s11[s]) begin
-        ext_wmag[s*METRIC_W+:METRIC_W] = {{METRIC_W - PARAM_W{1'b0}}, ext_beta_s11};
+        ext_wmag[s*METRIC_W+:METRIC_W] = {{METRIC_W - PARAM_W{1'b0}}, slot_beta};
         ext_wneg[s] = slot_dec;
       end else if (w < 0) begin
         w = -w;
@@ -382,13 +385,16 @@ module imt_siso_ext (
   end
 
   // Add the beta term at every position
+  // A position without reliability takes a zero term and keeps C.
   reg [N*(REL_W+1)-1:0] ext_def_r;
 
   always @* begin : c_add_beta
     integer j;
+    reg [PARAM_W-1:0] term;
     for (j = 0; j < N; j = j + 1) begin
+      term = ext_rel_zero_s13[j] ? {PARAM_W{1'b0}} : ext_xdef_s13;
       ext_def_r[j*(REL_W+1)+:REL_W+1] =
-          add_to_c(ext_cs_s13[j], ext_cm_s13[j*CMAG_W+:CMAG_W], ext_dec_s13[j], ext_xdef_s13);
+          add_to_c(ext_cs_s13[j], ext_cm_s13[j*CMAG_W+:CMAG_W], ext_dec_s13[j], term);
     end
   end
 

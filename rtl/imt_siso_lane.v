@@ -149,6 +149,25 @@ module imt_siso_lane (
     end
   end
 
+  // Flag the positions without reliability
+  reg [N-1:0] lane_rel_zero;
+  reg [N-1:0] lane_rel_zero_pipe[7:13];
+
+  always @* begin : c_flag_rel_zero
+    integer j;
+    for (j = 0; j < N; j = j + 1) begin
+      lane_rel_zero[j] = lane_rel_pipe[6][j*REL_W+:REL_W] == {REL_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin : r_rel_zero
+    integer k;
+    if (lane_valid[6]) lane_rel_zero_pipe[7] <= lane_rel_zero;
+    for (k = 8; k <= 13; k = k + 1) begin
+      if (lane_valid[k-1]) lane_rel_zero_pipe[k] <= lane_rel_zero_pipe[k-1];
+    end
+  end
+
   // Find the four least reliable positions
   wire [4*REL_W-1:0] lrp_rel_l7;
   wire [4*IMT_ROW_IDX_W-1:0] lrp_pos_l7;
@@ -231,6 +250,7 @@ module imt_siso_lane (
       .ext_y_s11        (lane_y_pipe[11]),
       .ext_cs_s13       (lane_cs_pipe[13]),
       .ext_cm_s13       (lane_cm_pipe[13]),
+      .ext_rel_zero_s13 (lane_rel_zero_pipe[13]),
       .ext_alpha_s11    (lane_alpha_pipe[11]),
       .ext_beta_s11     (lane_beta_pipe[11]),
       .ext_clip_s11     (lane_clip_pipe[11]),
