@@ -23,6 +23,13 @@ at each position. Slots that name a position already held by a lower slot,
 and slots of patterns without a correction, are marked as duplicates and are
 never written back.
 
+A position without a competitor whose reliability is zero takes a zero term
+instead of beta, so its next R is C. A slot applies this rule to W with the
+reliability gathered at the slot. For the other positions, a flag per
+position (reliability zero) is formed from the reliability line at stage 6
+and is delayed beside the decoder to stage 13, where it selects the zero
+term in place of the beta term.
+
 The least reliable search is a tree of seven merge levels. Each merge takes
 two sorted lists of up to four (reliability, position) entries, where the
 left list always holds the lower positions, so the left entry wins a tie in
@@ -63,7 +70,8 @@ idle lane does not toggle. Only the valid pipelines are reset.
      - Correction position of each pattern (syndrome-to-position table),
        pattern validity
    * - 7
-     - y, reliability, and C gathered at the 20 slots
+     - y, reliability, and C gathered at the 20 slots, zero-reliability flag
+       of every position
    * - 8
      - Corrections matched against the flipped positions and each other,
        slot membership of every candidate, duplicate slots
@@ -75,12 +83,14 @@ idle lane does not toggle. Only the valid pipelines are reset.
      - Decision metric, decision membership per slot, competitor metric per
        slot
    * - 12
-     - W per slot, decision per position, beta term
+     - W per slot (beta, or zero where the slot reliability is zero, for a
+       slot without a competitor), decision per position, beta term
        min(clip, (beta x alpha + 8) >> 4)
    * - 13
      - alpha x abs(W) rounded half away from zero, per slot
    * - 14
-     - Clipped X and C + X per slot, C plus the beta term per position
+     - Clipped X and C + X per slot, C plus the beta term per position, or C
+       alone where the zero-reliability flag is set
    * - 15
      - Slot results placed back at their positions, other positions from the
        beta term
@@ -166,11 +176,11 @@ synthesis script described in ``tools/``, naming ``imt_siso_lane`` and
      - Worst setup slack (ps)
      - Slack with layout estimate (ps)
    * - imt_siso_lane
-     - 132,719
-     - 23,919
-     - 18,209
-     - +348
-     - +313
+     - 136,562
+     - 24,815
+     - 18,737
+     - +529
+     - +402
 
 The first slack is from ideal clocks and wires estimated by fan-out. The
 second adds the estimate of synthesis for wires, clock tree and port buffers.
@@ -181,6 +191,6 @@ of pattern 0 only by the pattern weight, the top metric bit of each
 single-flip pattern, and the slot flag of pattern 0 at its own correction.
 The worst paths run from the alpha register through the slot multipliers of
 stage 13. The competitor metrics of stage 11 and the pattern syndromes of
-stage 5 come next. The per-position delay lines (y, reliability and C
-beside the decoder) hold most of the flops. The eight-lane decoder was not
+stage 5 come next. The per-position delay lines (y, reliability, C and the
+zero-reliability flag beside the decoder) hold most of the flops. The eight-lane decoder was not
 synthesized with the final RTL.
