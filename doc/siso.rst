@@ -192,5 +192,5 @@ single-flip pattern, and the slot flag of pattern 0 at its own correction.
 The worst paths run from the alpha register through the slot multipliers of
 stage 13. The competitor metrics of stage 11 and the pattern syndromes of
 stage 5 come next. The per-position delay lines (y, reliability, C and the
-zero-reliability flag beside the decoder) hold most of the flops. The eight-lane decoder was not
-synthesized with the final RTL.
+zero-reliability flag beside the decoder) hold most of the flops. The
+eight-lane decoder was not synthesized with the final RTL.
