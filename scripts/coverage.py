@@ -212,20 +212,16 @@ def skip_test(name, patterns):
     return False
 
 
-def run_priority(entry):
-    """Top-level runs ahead of the builds still waiting, since they take most of the run time."""
-    return 0 if entry[0].startswith("top") else 2
-
-
 def schedule(keys, build_dir, jobs, threads, timeout, problems):
     """Build and run on jobs processor slots, each run as soon as its testbench is built.
 
-    A build takes threads slots and a run one. The waiting task of the highest priority starts
-    as soon as enough slots are free, and nothing of a lower priority passes it.
+    A build takes threads slots and a run one. Builds go first, in order, and a run fills
+    the slots that the next build cannot use yet. A run passes a waiting build only while
+    another build is in progress, whose end frees enough slots for the waiting one.
     """
     threads = min(threads, jobs)
     condition = threading.Condition()
-    state = {"free": jobs, "open": 0, "order": 0}
+    state = {"free": jobs, "open": 0, "order": 0, "building": 0}
     pending = []
     runs = []
 
@@ -242,17 +238,25 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
                 if state["open"] == 0:
                     return None, 0
                 if pending:
-                    head = min(pending, key=lambda item: item[:2])
+                    pending.sort(key=lambda item: item[:2])
+                    head = pending[0]
                     slots = threads if head[2][0] == "build" else 1
-                    if state["free"] >= slots:
+                    if state["free"] < slots:
+                        head = None
+                        if state["building"] and state["free"] >= 1:
+                            head = next((item for item in pending if item[2][0] == "run"), None)
+                            slots = 1
+                    if head is not None:
                         pending.remove(head)
                         state["free"] -= slots
+                        state["building"] += head[2][0] == "build"
                         return head[2], slots
                 condition.wait()
 
-    def done(slots):
+    def done(task, slots):
         with condition:
             state["free"] += slots
+            state["building"] -= task[0] == "build"
             state["open"] -= 1
             condition.notify_all()
 
@@ -266,7 +270,7 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             except Exception as error:  # noqa: BLE001
                 with condition:
                     problems.append(f"{task[0]} {task[1]}: {error!r}")
-            done(slots)
+            done(task, slots)
 
     def work(task):
         if task[0] == "build":
@@ -276,7 +280,7 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
                 + ("" if ok else f": {reason}"))
             for entry in keys[key]:
                 if ok:
-                    put(run_priority(entry), ("run", entry, executable))
+                    put(1, ("run", entry, executable))
                 else:
                     with condition:
                         problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
@@ -293,7 +297,7 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
     log(f"coverage: {len(order)} testbenches and {sum(len(g) for g in keys.values())} runs "
         f"on {jobs} jobs, {threads} threads a build")
     for key in order:
-        put(1, ("build", key))
+        put(0, ("build", key))
     workers = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in workers:
         thread.start()
