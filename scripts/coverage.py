@@ -481,11 +481,13 @@ def main():
     # Keep the data of passing runs only, and report known issues without failing on them
     data_files = []
     known_failed = set()
+    failed = set()
     for entry, passed, code, data, _, log_file, _ in sorted(runs):
         if not passed and entry[0] in known:
             known_failed.add(entry[0])
             log(f"KNOWN {entry[0]} seed {entry[1]}: {known[entry[0]]} (exit {code}, log {log_file})")
         elif not passed:
+            failed.add(entry[0])
             problems.append(f"{entry[0]} seed {entry[1]}: test failed (exit {code}, log {log_file})")
         elif data is None:
             problems.append(f"{entry[0]} seed {entry[1]}: no coverage data")
@@ -615,6 +617,8 @@ def main():
                 state = "hit" if count else "MISS"
             elif test in known_failed:
                 count, state = "-", "known failure"
+            elif test in failed:
+                count, state = "-", "test failed"
             else:
                 count, state = "-", "not run"
             cover_rows.append([point, test, count, state])
