@@ -13,11 +13,11 @@ Running
 -------
 
 You run the whole measurement with ``make coverage``, which calls
-``scripts/coverage.py``. The builds and runs go to
-``$(BUILD_DIR)/coverage``. The script prints the commit it measures, one line
-per build and per run, then the tables below, and writes them to
-``report.txt`` with the merged data (``merged.dat``) and annotated sources
-(``annotated/``) beside it.
+``scripts/coverage.py``. ``make ci`` runs it after the other CI targets. The
+builds and runs go to ``$(BUILD_DIR)/coverage``. The script prints the
+commit it measures, one line per build and per run, then the tables below,
+and writes them to ``report.txt`` with the merged data (``merged.dat``) and
+annotated sources (``annotated/``) beside it.
 
 .. list-table::
    :header-rows: 1
@@ -25,10 +25,11 @@ per build and per run, then the tables below, and writes them to
    * - Variable or option
      - Effect
    * - ``JOBS``
-     - Builds and runs at once (``--jobs``). A built testbench runs its tests
-       ahead of the builds still waiting.
+     - Processor slots of the call (``--jobs``), the number of cores by
+       default. A build takes ``COVERAGE_THREADS`` slots and a run takes one.
    * - ``COVERAGE_THREADS``
-     - Threads of one build (``--threads``), 2 by default.
+     - Threads of one build (``--threads``), 4 by default. They compile the
+       C++ of one testbench in parallel.
    * - ``COVERAGE_SKIP``
      - Tests left out (``--skip``), names or prefixes ending in ``*``.
        ``top_long*`` by default.
@@ -39,11 +40,20 @@ per build and per run, then the tables below, and writes them to
      - Counts again from the runs of the last call without building or
        running.
 
-The run fails when a testbench does not build, when a test fails, times out
+The testbenches are built first, the top level first, and runs fill the
+slots that the next build cannot use yet. No process of a call has passed
+1.1 GB (see Results), so two builds of 4 threads and the runs beside them stay
+well under 16 GB.
+
+The call fails when a testbench does not build, when a test fails, times out
 or leaves no coverage data, when a required cover point is missing, when a
-unit or the total misses the target, or when ``rtl/`` or ``dv/`` changes while
-the run is in progress. A file that carries coverage points in a built model
-but none in the passing runs also fails it. Only passing runs are merged.
+unit or the total misses the target, or when ``rtl/`` or ``dv/`` changes
+while the call is in progress. A file that carries coverage points in a
+built model but none in the passing runs also fails it. Only passing runs
+are merged. A test of ``dv/known_failures.list`` that fails is reported with
+its reason and does not fail the call, but its data and cover points are
+left out. A cover point required of a test that was not run, for example
+one left out with ``COVERAGE_SKIP``, fails the call.
 
 What is counted
 ---------------
@@ -76,8 +86,7 @@ Every test of ``dv/tests.list`` is in the set except the 2,000-block
 throughput runs ``top_long`` to ``top_long_s4``. Each of them simulates about
 206,000 cycles of clean-channel traffic, which the shorter top-level tests
 already carry, and together they would take longer than the rest of the
-measurement. Whether the targets are met without them has not been measured
-yet.
+measurement. Whether the targets are met without them has not been measured.
 
 Differences from the regression
 -------------------------------
@@ -99,12 +108,69 @@ avoid, because both silently change what the design sees:
 
 - It drops non-blocking writes to a variable bit select inside a loop of more
   than 64 passes in a timed task. Build the word in a local variable and
-  drive it whole. The build also unrolls loops of up to 1024 passes
-  (``--unroll-count 1024``).
+  drive it whole. Raising Verilator's loop unrolling instead multiplies the
+  C++ of every loop in the RTL and the testbenches (see Build time).
 - Of two non-blocking writes to one variable in one time step of a timed loop
   (an enable cleared after ``@(posedge clk)`` and set again at the top of the
   next pass), it can keep the earlier one. Write each driven signal once per
   time step, and drive a signal that several threads share from one process.
+
+Build time
+----------
+
+The build time follows the size of the C++ that Verilator writes. Earlier
+builds unrolled every loop of up to 1,024 passes (``--unroll-count 1024``)
+for the sake of one testbench loop, which multiplied the C++ of the RTL
+loops and of the testbenches. That loop now drives whole words, and the
+builds keep Verilator's default unrolling. The C++ below was written by
+Verilator with the flags of the script from the RTL of commit 42065f8,
+without compiling it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - C++ unrolled to 1,024 (MB)
+     - C++ at the default (MB)
+   * - tb_top
+     - 152.7
+     - 122.7
+   * - tb_siso
+     - 121.5
+     - 98.9
+   * - tb_cond
+     - 65.3
+     - 4.6
+   * - tb_framer
+     - 63.2
+     - 36.3
+   * - tb_blk_buf
+     - 19.5
+     - 9.6
+   * - tb_out
+     - 19.0
+     - 2.6
+   * - tb_iter_ctl
+     - 9.0
+     - 6.5
+   * - tb_tx
+     - 2.4
+     - 2.1
+   * - tb_regs
+     - 1.2
+     - 1.2
+
+Most of the C++ of ``tb_top`` and ``tb_siso`` is the SISO lane, which
+Verilator writes once per lane rather than once per module (93 MB of the
+99 MB of ``tb_siso``). Each lane reads its own slice of the wide SISO
+buses, and the bound checkers inside it print their own instance path, so
+the eight copies differ and are not merged. The lane shrinks by less than a
+fifth without the unrolling, so these two builds remain the longest.
+
+Built by hand with the flags of the script, the conditioner testbench, the
+largest gain, took 859 s with the unrolling (26 s in Verilator and 833 s of
+C++ on 2 threads) and 70 s without it on the same 2 threads, at a load
+average near 15 on the shared machine.
 
 Exclusions
 ----------
@@ -122,23 +188,30 @@ reason. Only code that is never part of the product is excluded.
    * - ``position_coef`` and ``check_mask`` in ``rtl/imt_tx_enc.v``
      - Constant functions that build the parity masks at elaboration. They
        become no logic, so simulation never runs them.
+   * - ``sum_width`` and ``sum_offset`` in ``rtl/imt_siso_cand.v``
+     - Constant functions that size and place the packed pattern sums at
+       elaboration. They become no logic, so simulation never runs them.
 
 Testbench code in ``dv/`` is not measured.
 
 Results
 -------
 
-One call of ``make coverage`` with ``JOBS=2`` and ``COVERAGE_THREADS=2`` ran
-on commit 9b4f3ea, on a shared 8-core machine at a load average of 20 to 38,
-and took 3,543 s. It merged 44 passing runs, every test of ``dv/tests.list``
-but the ``top_long`` runs, which are left out by default. No run failed. The
-call failed on one cover point, because ``top_review`` does not reach
-``reset_tx_in_traffic``, which the test plan requires of it (``top_resets``
-does reach a transmit reset in traffic). Commit 9b4f3ea is older than the
-release candidate: its SISO lane still held the constant register bits, and
-its framer still merged the record sources before their register. The call
-was not repeated on the release candidate, so these figures are not of the
-released RTL.
+One call of ``make coverage`` with ``JOBS=4`` and the default of 4 threads a
+build ran on commit 1d60011, which holds main at cb2470f, on the shared 8-core
+machine at a load average of 8 to 15. It took 1,471 s, and no process of it
+passed 1,095 MB. The figures below were counted again from the same runs with
+``--report-only`` on commit 2c10105, which adds the exclusions of
+``sum_width`` and ``sum_offset`` and changes nothing in ``rtl/`` or in the
+testbenches.
+
+The call failed. Of the 45 runs, 42 passed and were merged. ``top_random_long``
+failed as its known issue. Two runs that pass in the simulator failed in
+Verilator, whose random draws differ: ``top_random`` seed 2 read a TX_BLOCKS
+snapshot one below the model after two transmit resets of one and two cycles,
+and ``top_fail_dist`` did not hit ``quality_within_dist``. Every other
+required cover point was hit. The points that ``top_random_long`` alone
+requires were not collected, because it failed.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +222,7 @@ released RTL.
      - Target
    * - imt_rx_framer
      - 100.0
-     - 97.8
+     - 97.5
      - met
    * - imt_llr_cond
      - 100.0
@@ -184,37 +257,58 @@ released RTL.
      - 99.4
      - met
 
-The uncovered code was four ``else`` arms of ``imt_rx_framer_lock.v`` and one
-line of ``imt_tx.v``. The build times of the testbenches are below.
+The framer's own testbench reaches 92.4% of its branches, and the top-level
+tests bring it to 97.5%. Four ``else`` arms of ``imt_rx_framer_lock.v`` were
+not taken. Three of them (lines 297, 321 and 329) need a block start of the
+locked grid that is not framed, because the previous framed block has not
+ended, and a miss or a fifth miss on that block's marker. The fourth (line
+380) needs a hunt that waits on a pending grid position past one word.
+Whether the locked grid can reach the first three at all was not checked.
+The line of ``imt_tx.v`` not run is the ``default`` arm of the step state,
+which the two-bit register never reaches with its three states.
 
 .. list-table::
    :header-rows: 1
 
    * - Testbench
+     - Build with the unrolling, older call (s)
      - Build (s)
-   * - tb_siso
-     - 758
    * - tb_top
      - 879
+     - 284
+   * - tb_siso
+     - 758
+     - 238
    * - tb_framer
      - 807
-   * - tb_blk_buf
-     - 342
-   * - tb_tx
-     - 93
-   * - tb_iter_ctl
-     - 80
-   * - tb_cond
-     - 1,614
+     - 209
    * - tb_out
      - 472
+     - 30
+   * - tb_blk_buf
+     - 342
+     - 27
+   * - tb_cond
+     - 1,614
+     - 32
+   * - tb_tx
+     - 93
+     - 15
+   * - tb_iter_ctl
+     - 80
+     - 18
    * - tb_regs
      - 52
+     - 20
 
-The conditioner testbench compiles into about 65 MB of C++ and the framer
-testbench into about 62 MB, against 19 MB for the output unit. The unrolling
-of testbench loops (``--unroll-count 1024``) is the likely cause and has not
-been checked.
+The older call built on 2 threads at a load average of 20 to 38, and this
+call on 4 threads, one build at a time, so the columns differ in more than
+the unrolling. The longest runs were the three ``framer`` runs (188 to 195 s)
+and ``top_zero_rows0`` to ``top_zero_rows7`` and ``top_zero_mag4`` (100 to
+129 s each). Replaying these build and run times through the script's
+schedule gives about 800 s on 8 jobs with 4 threads a build, if a build
+takes half the time on twice the threads. That figure is an estimate and was
+not measured.
 
 Cover points
 ------------
@@ -222,5 +316,6 @@ Cover points
 The top-level tests print every cover point they hit as ``cover NAME: COUNT``.
 The script collects them from the passing runs and checks each point against
 the tests that require it in the chapter Verification plan, section Cover
-points. A test named there that is not in ``dv/tests.list`` fails the run.
-
+points. A test with several seeds hits a point when any of its passing seeds
+does, and the report gives the largest count of its seeds. A test named there
+that is not in ``dv/tests.list`` fails the call.
