@@ -167,6 +167,11 @@ buses, and the bound checkers inside it print their own instance path, so
 the eight copies differ and are not merged. The lane shrinks by less than a
 fifth without the unrolling, so these two builds remain the longest.
 
+Verilator's default output split already cuts the C++ into files of at most
+4 MB, which the threads of a build compile in parallel. At ``-Og`` a file of
+the lane compiled in about 7 s against 9 s at ``-O1``, but the run time at
+``-Og`` was not measured, so the builds stay at ``-O1``.
+
 Built by hand with the flags of the script, the conditioner testbench, the
 largest gain, took 859 s with the unrolling (26 s in Verilator and 833 s of
 C++ on 2 threads) and 70 s without it on the same 2 threads, at a load
