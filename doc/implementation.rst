@@ -393,8 +393,8 @@ Results
      - 1,611.3
      - yes
      - passed
-     - 101
-     - 2
+     - 75
+     - 1
    * - ``imt_blk_ibuf``
      - 9,016
      - 10
@@ -406,8 +406,8 @@ Results
      - 16,119.5
      - yes
      - passed
-     - 175
-     - 3
+     - 155
+     - 2
    * - ``imt_regs``
      - 5,563
      - 0
@@ -419,8 +419,8 @@ Results
      - 786.6
      - yes
      - passed
-     - 92
-     - 5
+     - 72
+     - 4
    * - ``imt_tx``
      - 20,801
      - 0
@@ -432,8 +432,8 @@ Results
      - 2,915.4
      - yes
      - passed
-     - 141
-     - 13
+     - 146
+     - 12
    * - ``imt_iter_ctl``
      - 22,823
      - 0
@@ -445,8 +445,8 @@ Results
      - 2,811.4
      - yes
      - passed
-     - 92
-     - 22
+     - 95
+     - 44
    * - ``imt_llr_cond``
      - 24,436
      - 0
@@ -458,8 +458,8 @@ Results
      - 3,070.9
      - yes
      - passed
-     - 131
-     - 40
+     - 112
+     - 27
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -471,8 +471,8 @@ Results
      - 7,494.0
      - yes
      - passed
-     - 211
-     - 17
+     - 212
+     - 19
    * - ``imt_siso_lane``
      - 152,600
      - 0
@@ -484,8 +484,8 @@ Results
      - 19,566.3
      - yes
      - passed
-     - 659
-     - 56
+     - 390
+     - 100
    * - ``imt_rx_framer``
      - 68,744
      - 0
@@ -497,8 +497,8 @@ Results
      - 9,193.5
      - yes
      - passed
-     - n/a
-     - 39
+     - 204
+     - 66
    * - ``imt_out``
      - 16,306
      - 0
@@ -510,16 +510,20 @@ Results
      - 2,079.3
      - yes
      - passed
-     - 100
-     - 11
+     - 73
+     - 4
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
-that of all instances, macros included. The figures are from the last layout
-of each unit, run with the steps of ``make pnr`` (``tools/pnr_unit.sh UNIT``)
-on 4 threads, and the table was printed by ``scripts/pnr_report.py``, the last
-step of ``make pnr``. The machine was shared with other jobs, so the runtimes
-are upper bounds.
+that of all instances, macros included. Layout is the time of the flow and
+proof that of the routed-netlist proof. Every row was measured by one call of
+``make pnr`` that laid out all ten units on commit 42065f8, on 4 threads
+(``NUM_CORES=4 SYNTH_THREADS=4``), and the table was printed by
+``scripts/pnr_report.py``, the last step of the target. The call passed and
+took 32 minutes 28 seconds of wall time, synthesis and proofs included. The
+machine was shared with other jobs, so the runtimes are upper bounds. The
+earlier layouts of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given
+the same slacks, cells and areas.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
@@ -532,17 +536,10 @@ same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
 needed 13,811 hold buffers after its clock tree (in a run that was stopped
 there), against 1,415 in all with the reference pin.
 
-The SISO lane and the framer were laid out again after the rework of the
-lane's candidate, reliability and extrinsic stages and of the framer's
-candidate module. The framer row is from ``make pnr PNR_UNITS=imt_rx_framer``
-on the release RTL, whose layout time was not recorded. The other units'
-sources have not changed since their layout, but for new constants in the
-parameter include that they do not use. The framer before its split into
-sub-modules was laid out once
-and failed hold at BC by up to 0.53 ps at three delay-line flops, so the
-framer settings now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``).
-The split framer passed with that setting, before and after the rework of its
-candidate module.
+The framer before its split into sub-modules was laid out once and failed
+hold at BC by up to 0.53 ps at three delay-line flops, so the framer settings
+now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer
+passes with that setting.
 
 The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
 reference of its RTL holds a constant x, so the proof lets the netlist take
