@@ -308,7 +308,10 @@ output cycle by cycle. Bound checkers carry the assertions.
    * - cond
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts
-       at and over the limit, settings changed on random cycles, reset in
+       at and over the limit, exactly 4 erasure-full columns in blocks that
+       start at lanes 0, 37, 90 and 159, three full columns beside a column
+       of three, single erasure runs of 384 at the block start and end and of
+       400 inside the block, settings changed on random cycles, reset in
        mid-block
    * - framer checker
      - Marks on valid words, starts and ends in turn, 16,384 positions per
