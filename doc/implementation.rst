@@ -448,18 +448,18 @@ Results
      - 95
      - 44
    * - ``imt_llr_cond``
-     - 24,436
+     - 31,044
      - 0
      - 0
-     - 651.3
-     - 13.3
-     - 1,187.3
-     - 0.3
-     - 3,070.9
+     - 639.3
+     - 9.8
+     - 1,183.1
+     - 0.8
+     - 3,958.4
      - yes
      - passed
-     - 112
-     - 27
+     - 121
+     - 22
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -474,18 +474,18 @@ Results
      - 212
      - 19
    * - ``imt_siso_lane``
-     - 152,600
+     - 156,014
      - 0
      - 0
-     - 1,234.7
-     - 10.5
-     - 1,477.4
-     - 9.3
-     - 19,566.3
+     - 1,250.6
+     - 30.0
+     - 1,478.9
+     - 11.0
+     - 20,076.2
      - yes
      - passed
-     - 390
-     - 100
+     - 436
+     - 49
    * - ``imt_rx_framer``
      - 68,744
      - 0
@@ -516,14 +516,34 @@ Results
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. Every row was measured by one call of
-``make pnr`` that laid out all ten units on commit 42065f8, on 4 threads
-(``NUM_CORES=4 SYNTH_THREADS=4``), and the table was printed by
-``scripts/pnr_report.py``, the last step of the target. The call passed and
-took 32 minutes 28 seconds of wall time, synthesis and proofs included. The
-machine was shared with other jobs, so the runtimes are upper bounds. The
-earlier layouts of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given
-the same slacks, cells and areas.
+proof that of the routed-netlist proof. The rows were measured by two calls of
+``make pnr`` on 4 threads (``NUM_CORES=4 SYNTH_THREADS=4``), and each call
+printed its table with ``scripts/pnr_report.py`` as its last step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Commit
+     - Rows
+     - Wall time
+   * - ``make pnr``
+     - 42065f8
+     - The eight units other than ``imt_llr_cond`` and ``imt_siso_lane``
+     - 32 min 28 s for all ten units
+   * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
+     - f47ad29
+     - ``imt_llr_cond`` and ``imt_siso_lane``
+     - 11 min 14 s
+
+Both calls passed, and the times include synthesis and the proofs. The first
+call laid out all ten units in one run. Its conditioner and SISO lane passed
+too, and their rows were replaced after the erasure column rule of the
+conditioner and the zero-reliability rule of the lane were added. The sources
+of the other eight units are the same at both commits. The earlier layouts of
+one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same slacks,
+cells and areas as the first call. The machine was shared with other jobs, so
+the runtimes are upper bounds.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
@@ -534,7 +554,7 @@ miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
 routing). Before the port delays were counted from a register clock pin, the
 same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
 needed 13,811 hold buffers after its clock tree (in a run that was stopped
-there), against 1,415 in all with the reference pin.
+there). With the reference pin, the lane of the table needed 1,487 in all.
 
 The framer before its split into sub-modules was laid out once and failed
 hold at BC by up to 0.53 ps at three delay-line flops, so the framer settings
