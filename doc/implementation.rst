@@ -104,8 +104,8 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized six times with ``make synth``, the first
-two on 8 threads and the last four on 4, 4, 6 and 4 threads, and every unit
+The full design was synthesized seven times with ``make synth``, the first
+two on 8 threads and the last five on 4, 4, 6, 4 and 4 threads, and every unit
 alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
 running other jobs at a load of 30 to 60 on 8 cores during these runs, so the
 runtimes are upper bounds. A negative slack is a failing path, and such paths
@@ -120,7 +120,8 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 3
      - Run 4
      - Run 5
-     - Run 6 (release)
+     - Run 6
+     - Run 7 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -128,11 +129,13 @@ are fixed in the RTL, never by relaxing the clock.
      - -71.5
      - +183.7
      - +54.0
+     - +154.1
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
      - 0
    * - Layout estimate (ps)
@@ -142,6 +145,7 @@ are fixed in the RTL, never by relaxing the clock.
      - +29
      - +10
      - 0
+     - +2
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -149,6 +153,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 2,820,220
      - 2,813,123
      - 2,824,506
+     - 2,842,840
    * - Flops
      - 644,198
      - 644,589
@@ -156,7 +161,9 @@ are fixed in the RTL, never by relaxing the clock.
      - 645,952
      - 646,468
      - 646,465
+     - 654,536
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -170,6 +177,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 427,564.6
      - 427,078.3
      - 428,118.1
+     - 431,736.6
    * - Runtime (s)
      - 880
      - 588
@@ -177,6 +185,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 917
      - 837
      - 293
+     - 316
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -184,6 +193,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 7,238
      - 7,555
      - 7,063
+     - 7,511
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -202,10 +212,18 @@ they are and merged after the register, so the late select no longer reaches
 a 160-bit multiplexer. The framer alone then failed by 47.2 ps from the
 registered select through the merged found flag to the shadow select of the
 search, so for run 6 the found flag is merged before its register again,
-while the wide sources stay merged after it. Run 6 is the release design, and
-it also took the constraints with the port reference pin described under
-"Constraints". Its worst path runs from the quality drop to the end-of-block
-count of the lock module.
+while the wide sources stay merged after it. Run 6 also took the
+constraints with the port reference pin described under "Constraints", and
+its worst path runs from the quality drop to the end-of-block count of the
+lock module.
+
+Run 7 is the release design, on commit f47ad29. It took the erasure column
+rule of the conditioner and the zero-reliability rule of the SISO lane, which
+came after run 6. Its worst path runs from the
+shadow flag of the lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its
+end-of-block count. The layout estimate of +2 ps is set by the path from the
+tag pipeline of the SISO lanes to the beta register of the iteration
+controller (``u_iter_ctl.siso_in_beta``).
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -225,12 +243,12 @@ count of the lock module.
      - 10,268
      - 8,292.7
    * - imt_llr_cond
-     - 269.1
+     - 113.6
      - 0
-     - 363
-     - 20,919
-     - 3,435
-     - n/a
+     - 121
+     - 26,766
+     - 4,338
+     - 3,655.2
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -239,12 +257,12 @@ count of the lock module.
      - 1,821
      - 2,558.6
    * - imt_siso_lane
-     - 347.6
+     - 528.9
      - 0
-     - 313
-     - 132,719
-     - 23,919
-     - 18,209
+     - 402
+     - 136,562
+     - 24,815
+     - 18,736.7
    * - imt_blk_bank
      - 126.6
      - 0
@@ -282,14 +300,13 @@ count of the lock module.
      - 712.4
 
 The framer row was measured after its split and before its record sources
-were registered for run 5. The SISO lane row was measured after its constant
-register bits were removed. The rows of ``imt_iter_ctl``, ``imt_out`` and
-``imt_regs`` are from before the FAIL_DIST field was added, and the
-conditioner's area was not recorded. The layout section below gives the
-synthesis figures of every unit at its layout. The area of ``imt_blk_ibuf`` is nearly all its ten
-macros. The estimates of ``imt_blk_bank`` and ``imt_iter_ctl`` are set by
-paths from an input port to an output port or a register, which carry the
-port budget on both sides.
+were registered for run 5. The rows of the conditioner and the SISO lane are
+from the synthesis that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
+ran on commit f47ad29, with the RTL of run 7. The rows of ``imt_iter_ctl``,
+``imt_out`` and ``imt_regs`` are from before the FAIL_DIST field was added.
+The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
+``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
+an output port or a register, which carry the port budget on both sides.
 
 Failing paths
 -------------
@@ -311,7 +328,7 @@ Failing paths
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
 
-Runs 5 and 6 have no failing path. The fixes are described under
+Runs 5, 6 and 7 have no failing path. The fixes are described under
 "Results".
 
 Layout
