@@ -758,10 +758,11 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 6 of ``make synth`` (section "Results"),
-2,824,506 cells of which 646,465 are flops, and 12 macros. The figures below
-were measured by ``make gate`` on it, on a shared 8-core machine running
-other jobs, so the times are upper bounds. The netlists of runs 5 and 3
+The release netlist is that of run 7 of ``make synth`` (section "Results"),
+2,842,840 cells of which 654,536 are flops, and 12 macros, on commit f47ad29.
+The figures below were measured by ``make gate`` on it, with the same RTL, on
+a shared 8-core machine running other jobs, so the times are upper bounds.
+The whole target took 90 s of wall time. The netlists of runs 6, 5 and 3
 passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
@@ -776,20 +777,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 92
-     - 3,985
+     - 42
+     - 4,014
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 57
-     - 3,965
+     - 44
+     - 4,014
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 5.2
-     - 410
+     - 3.7
+     - 408
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
