@@ -363,7 +363,6 @@ module tb_cond;
     repeat (DELAY + 2) step();
   endtask
 
-
   // Erase the 20-lane group that holds block bit 128 row + column of the block starting at start
   function automatic void erase_at(longint start, int row, int column);
     erase_plan[(start + COLUMNS * row + column) / GROUP] = 1;
