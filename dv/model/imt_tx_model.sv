@@ -20,6 +20,7 @@ class imt_tx_model;
   bit [63:0]     block_align;
   bit            whole;
   int            status_change;
+  imt_reg_event  open_events [$];
 
   // Completed blocks and the observed line
   imt_tx_block   pending [$];
@@ -43,6 +44,9 @@ class imt_tx_model;
   endfunction
 
   function void reset(int cycle);
+    // Make events uncertain whose window the reset cuts, because the reset may come before they count
+    foreach (open_events[i]) if (open_events[i].last >= cycle) open_events[i].maybe = 1;
+    open_events.delete();
     running = 0;
     in_step = 0;
     slot = 0;
@@ -61,6 +65,12 @@ class imt_tx_model;
     errors.push_back(text);
   endfunction
 
+  // Keep the events that a transmit reset can still cut
+  function void log_event(imt_reg_event e, int cycle);
+    while (open_events.size() > 0 && open_events[0].last < cycle) void'(open_events.pop_front());
+    if (e != null) open_events.push_back(e);
+  endfunction
+
   // Close the block being filled, with zeros in the slots not reached
   function void finish_block(int cycle, int first, int last);
     imt_tx_block b;
@@ -74,7 +84,7 @@ class imt_tx_model;
     end
     pending.push_back(b);
     by_index[block_index] = b;
-    void'(regs.count(IMT_CNT_TX_BLOCKS, 1, first, last));
+    log_event(regs.count(IMT_CNT_TX_BLOCKS, 1, first, last), cycle);
     block_index++;
     slot = 0;
     foreach (words[w]) words[w] = 0;
@@ -145,13 +155,13 @@ class imt_tx_model;
         else if (!valid) begin
           words[slot] = 0;
           underruns++;
-          void'(regs.count(IMT_CNT_TX_UNDERRUN, 1, cycle, cycle + 6));
-          void'(regs.irq_event(IMT_IRQ_TX_UNDERRUN, cycle, cycle + 6));
+          log_event(regs.count(IMT_CNT_TX_UNDERRUN, 1, cycle, cycle + 6), cycle);
+          log_event(regs.irq_event(IMT_IRQ_TX_UNDERRUN, cycle, cycle + 6), cycle);
           go_out_of_step(cycle);
         end else begin
           sync_errors++;
-          void'(regs.count(IMT_CNT_TX_SYNC_ERR, 1, cycle, cycle + 6));
-          void'(regs.irq_event(IMT_IRQ_TX_SYNC_ERR, cycle, cycle + 6));
+          log_event(regs.count(IMT_CNT_TX_SYNC_ERR, 1, cycle, cycle + 6), cycle);
+          log_event(regs.irq_event(IMT_IRQ_TX_SYNC_ERR, cycle, cycle + 6), cycle);
           go_out_of_step(cycle);
           out_of_step_word(cycle, valid, sob, data);
         end
