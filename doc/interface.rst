@@ -596,7 +596,11 @@ tx_rst_n
     and block count restart, and the transmitter is out of step.
 
 Each reset acts alone. The counters keep their values through rx_rst_n and
-tx_rst_n.
+tx_rst_n. A transmit event (TX_BLOCKS, TX_UNDERRUN, TX_SYNC_ERR or its
+interrupt) that is still on its way to the registers when tx_rst_n takes
+effect can be lost. A block that the transmitter closes with zeros, after an
+underrun or at a held word 0, is counted up to 120 cycles after it closes, so
+a transmit reset in that time can drop its count.
 
 Concurrent events
 -----------------
