@@ -66,11 +66,11 @@ Each point decodes 200 blocks (2,867,200 payload bits).
 ======== ========== ===============
 Eb/N0 dB float BER  fixed-point BER
 ======== ========== ===============
-3.8      7.56e-3    9.20e-3
-3.9      3.51e-3    4.76e-3
-4.0      1.64e-3    2.26e-3
-4.1      4.92e-4    7.76e-4
-4.2      4.64e-5    1.03e-4
+3.8      7.56e-3    9.15e-3
+3.9      3.51e-3    4.75e-3
+4.0      1.64e-3    2.25e-3
+4.1      4.92e-4    7.49e-4
+4.2      4.64e-5    9.84e-5
 4.3      8.37e-6    1.36e-5
 4.4      0          2.79e-6
 4.5      0          0
@@ -78,19 +78,23 @@ Eb/N0 dB float BER  fixed-point BER
 
 The crossing of BER 1e-4 is found by linear interpolation of log10(BER)
 between the last point at or above 1e-4 and the next point with errors. The
-float model crosses at 4.167 dB and the fixed-point model at 4.202 dB, a gap
-of 0.034 dB against the 0.25 dB allowed.
+float model crosses at 4.167 dB and the fixed-point model at 4.199 dB, a gap
+of 0.032 dB against the 0.25 dB allowed (``make accuracy``).
 
 The float model is tied to the fixed-point beta, so a smaller beta also
 improves the reference. Each row below is a float curve and a fixed-point
-curve run with the same settings (crossings in dB).
+curve run with the same settings (crossings in dB). The row for Q = 1 and the
+default beta codes was measured with the lane rule for positions without
+reliability. The other rows were measured before that rule was added and
+were not run again. At the default settings the rule moved the fixed-point
+crossing by 0.003 dB.
 
 ====== ============== ===== ===== ======
 Q      beta codes     float fixed gap
 ====== ============== ===== ===== ======
 0.5    8,10,12,14,16  4.338 4.465 +0.126
 0.75   8,10,12,14,16  4.235 4.312 +0.077
-1      8,10,12,14,16  4.167 4.202 +0.034
+1      8,10,12,14,16  4.167 4.199 +0.032
 1.5    8,10,12,14,16  4.109 4.134 +0.026
 2      8,10,12,14,16  4.051 4.109 +0.058
 1.5    4,5,6,7,8      4.002 4.013 +0.011
@@ -154,19 +158,19 @@ samples.
      - 9.82e-3
    * - 3.9
      - 3.51e-3
-     - 5.59e-3
+     - 5.51e-3
    * - 4.0
      - 1.64e-3
-     - 2.49e-3
+     - 2.46e-3
    * - 4.1
      - 4.92e-4
-     - 7.18e-4
+     - 7.09e-4
    * - 4.2
      - 4.64e-5
-     - 1.45e-4
+     - 1.59e-4
    * - 4.3
      - 8.37e-6
-     - 1.95e-5
+     - 1.81e-5
    * - 4.4
      - 0
      - 3.49e-6
@@ -174,8 +178,8 @@ samples.
      - 0
      - 0
 
-The RTL crosses BER 1e-4 at 4.219 dB and the float model at 4.167 dB, a gap
-of 0.051 dB against the limit of 0.25 dB. The figures were measured at the
+The RTL crosses BER 1e-4 at 4.221 dB and the float model at 4.167 dB, a gap
+of 0.054 dB against the limit of 0.25 dB. The figures were measured at the
 default settings, FAIL_DIST 4 and FAIL_LIMIT 4 included. At every point the
 framer stayed locked on the true phase from its first lock, and all 208
 framed blocks came out in order.
