@@ -203,20 +203,19 @@ Results
 -------
 
 One call of ``make coverage`` with ``JOBS=4`` and the default of 4 threads a
-build ran on commit 1d60011, which holds main at cb2470f, on the shared 8-core
-machine at a load average of 8 to 15. It took 1,471 s, and no process of it
-passed 1,095 MB. The figures below were counted again from the same runs with
-``--report-only`` on commit 2c10105, which adds the exclusions of
-``sum_width`` and ``sum_offset`` and changes nothing in ``rtl/`` or in the
-testbenches.
+build ran on commit 550e93b, which holds main at da46fba, on the shared
+8-core machine at a load average of 3 to 9. It took 1,387 s, and no process
+of it passed 1,096 MB.
 
-The call failed. Of the 45 runs, 42 passed and were merged. ``top_random_long``
-failed as its known issue. Two runs that pass in the simulator failed in
-Verilator, whose random draws differ: ``top_random`` seed 2 read a TX_BLOCKS
-snapshot one below the model after two transmit resets of one and two cycles,
-and ``top_fail_dist`` did not hit ``quality_within_dist``. Every other
-required cover point was hit. The points that ``top_random_long`` alone
-requires were not collected, because it failed.
+The call failed on three runs that pass in the simulator, because Verilator
+draws other random streams. ``top_random`` seed 2 did not hit the bin
+``erase_lock_write.flagged.miss.table_write`` that it requires, and
+``top_fail_dist`` did not hit ``quality_within_dist``. ``top_random_long``
+reported a block clean whose payload was never sent, and the model agreed,
+so the wrong clean flag of the known issues still occurs on this stream. The
+other 42 runs passed and were merged, and every cover point required of
+them was hit. The points required of the three failed tests alone were not
+collected.
 
 .. list-table::
    :header-rows: 1
@@ -280,38 +279,38 @@ which the two-bit register never reaches with its three states.
      - Build (s)
    * - tb_top
      - 879
-     - 284
+     - 221
    * - tb_siso
      - 758
-     - 238
+     - 241
    * - tb_framer
      - 807
-     - 209
+     - 153
    * - tb_out
      - 472
-     - 30
+     - 41
    * - tb_blk_buf
      - 342
-     - 27
+     - 37
    * - tb_cond
      - 1,614
-     - 32
+     - 38
    * - tb_tx
      - 93
-     - 15
+     - 21
    * - tb_iter_ctl
      - 80
-     - 18
+     - 26
    * - tb_regs
      - 52
-     - 20
+     - 21
 
 The older call built on 2 threads at a load average of 20 to 38, and this
 call on 4 threads, one build at a time, so the columns differ in more than
-the unrolling. The longest runs were the three ``framer`` runs (188 to 195 s)
-and ``top_zero_rows0`` to ``top_zero_rows7`` and ``top_zero_mag4`` (100 to
-129 s each). Replaying these build and run times through the script's
-schedule gives about 800 s on 8 jobs with 4 threads a build, if a build
+the unrolling. The longest runs were the three ``framer`` runs (178 to 205 s)
+and ``top_zero_rows0`` to ``top_zero_rows7`` and ``top_zero_mag4`` (87 to
+127 s each). Replaying these build and run times through the script's
+schedule gives about 780 s on 8 jobs with 4 threads a build, if a build
 takes half the time on twice the threads. That figure is an estimate and was
 not measured.
 
