@@ -1,5 +1,18 @@
 // Testbench environment, monitors and scoreboard
 
+// A released block as the model predicted it and as the port showed it
+class imt_seen_block;
+  imt_rx_block  block;
+  bit [31:0]    status;
+  bit [14335:0] payload;
+
+  function new(imt_rx_block block, bit [31:0] status, bit [14335:0] payload);
+    this.block = block;
+    this.status = status;
+    this.payload = payload;
+  endfunction
+endclass
+
 class imt_env;
   virtual imt_top_if vif;
   imt_reg_model      regs;
@@ -33,6 +46,8 @@ class imt_env;
   imt_rx_block       latency_queue [$];
   imt_rx_block       released [$];
   bit                released_agrees [$];
+  bit                keep_seen;
+  imt_seen_block     seen [$];
   int                rx_word_tag [$];
   bit                payload_seen [longint];
   bit [14335:0]      burst_payload;
@@ -308,6 +323,7 @@ class imt_env;
       if (b != null && w == 89) begin
         released.push_back(b);
         released_agrees.push_back(1);
+        if (keep_seen) seen.push_back(new(b, b.status, b.payload));
         if ($test$plusargs("verbose")) $display("model block %0d start %0d status 0x%08h", b.seq, b.start, b.status);
         blocks_out++;
         if (b.clean) begin
@@ -363,6 +379,7 @@ class imt_env;
     if (burst_errors != 0) payload_errors++;
     released.push_back(b);
     released_agrees.push_back(burst_errors == 0 && vif.mon.rx_out_status == b.status);
+    if (keep_seen) seen.push_back(new(b, vif.mon.rx_out_status, burst_payload));
     if (vif.mon.rx_out_status[0]) begin
       blocks_clean++;
       if (!payload_seen.exists(hash(burst_payload)))
