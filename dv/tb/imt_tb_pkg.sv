@@ -13,5 +13,6 @@ package imt_tb_pkg;
   `include "imt_txn.sv"
   `include "imt_cov.sv"
   `include "imt_random.sv"
+  `include "imt_erase_test.sv"
   `include "imt_test.sv"
 endpackage

@@ -53,6 +53,8 @@ class imt_test;
       "top_regs":    regs_test();
       "top_long":    long_run();
       "top_erasure": erasure();
+      "top_erase_cols": erase_cols_run();
+      "top_tables":  tables_run();
       "top_latency": latency();
       "ber":         ber_run();
       default: env.fail($sformatf("unknown test %0s", name));
@@ -857,6 +859,18 @@ class imt_test;
     env.wait_cycles(700);
     env.check_counters();
     require("counter_checked", 40);
+  endtask
+
+  task erase_cols_run();
+    imt_erase_test erase_test;
+    erase_test = new(this);
+    erase_test.erase_cols();
+  endtask
+
+  task tables_run();
+    imt_erase_test erase_test;
+    erase_test = new(this);
+    erase_test.tables();
   endtask
 
   task random_run();
