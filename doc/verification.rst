@@ -410,6 +410,20 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_erasure
      - Clean blocks, each with one erasure burst of 1 to 256 bits at a random
        place, all reported clean with the sent payload
+   * - top_erase_cols
+     - 30 blocks on a clean channel with several erasure bursts each, from a
+       receive reset at block starts of lane 0, lane 159 and two random lanes.
+       The low_confidence bit of every block must follow from its packed
+       input by the rules of the chapter "Decoding algorithm", section
+       "Conditioning", and a block reported clean must carry the sent
+       payload. The cases are below.
+   * - top_tables
+     - 30 blocks on a clean channel at input magnitude 4 with one erasure
+       burst of 100 to 256 bits each, every third in the parity rows, under
+       five sets of ALPHA and BETA far above their reset values: flat alpha
+       16 and beta 24, flat 16 and 16, flat 12 and 20, flat 24 and 31, and
+       random alpha 12 to 24 and beta 16 to 31 per pass. Every block must
+       come out with the sent payload.
    * - top_latency
      - Latency from the last bit (exactly L_REL) and from the first bit (at
        most 480) on every block of gap-free streams at three phases
@@ -421,6 +435,49 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        and in order as the transmitted block after the previous one, rx_lock
        must rise once and never fall, and LOCK_LOSS and the lock-lost
        interrupt bit must stay 0. Run by ``make accuracy-rtl``, outside CI.
+
+The blocks of ``top_erase_cols`` are of the kinds below. Every burst is
+widened to the 20-lane groups of its erase flags before the test counts the
+erased positions of a column. The kinds that use a weight-16 word draw two
+weight-4 codewords of the component code, one for the rows and one for
+columns within 17 neighbouring columns, from the syndrome columns that the
+test computes from g(x) itself. At every erased position of those rows and
+columns the input sign is the sent bit XOR the product of the two words, so
+a block of the first kind holds a codeword of the product code at its
+erased positions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Erasures
+     - Expected
+   * - four_rows
+     - One burst per row over the 4 columns in each of the 4 rows, plus one or
+       two bursts of up to 40 bits, at most 280 erased positions in all
+     - Low-confidence by the column rule, never clean
+   * - three_rows
+     - The same in 3 of the 4 rows
+     - Not set by the column rule
+   * - short_column
+     - Columns 124 to 127 in 4 rows, one of them row 127, where exactly one
+       row's group starts at column 125, so column 124 holds 3 erased
+       positions and only 3 columns are erasure-full
+     - Not set by the column rule
+   * - random
+     - Two to four bursts of up to 120 bits with random input under them
+     - By the rules
+   * - long_run
+     - One run of 240 to 380 consecutive erased positions (380 in the first
+       block) with random input under it, ERASE_LIMIT 400
+     - Not low-confidence
+
+Inside a row the erasure-full columns of 4 rows come in runs of a multiple
+of 4, because each row moves the 20-lane groups on by 8 lanes. Only the end
+of a row can hold exactly 3, and only at block starts of 3 modulo 4, so the
+short_column blocks sit in the two streams that start at such lanes. Row 127
+spills its group into the next block, so no short_column block follows
+another.
 
 The long run takes its settings from ``+settings``, and each variant is a
 test of its own so that they run in parallel.
@@ -451,7 +508,8 @@ Cover points
 ------------
 
 The model and the environment count the events below and print them. A test
-fails when a point it requires was not hit.
+fails when a point it requires was hit fewer times than the number in
+parentheses, or not at all where no number is given.
 
 .. list-table::
    :header-rows: 1
@@ -474,6 +532,10 @@ fails when a point it requires was not hit.
      - top_corners
    * - erase_flags
      - top_corners, top_erasure
+   * - low_conf_cols (9), not_low_conf_three_cols (5), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
+     - top_erase_cols
+   * - table_burst_exact (30)
+     - top_tables
    * - low_confidence
      - top_review
    * - corrected
