@@ -290,7 +290,7 @@ top_random_long from the four-state start.
      - 27
      - 13
      - 4,967
-     - Pass
+     - Fail
    * - top_random
      - 3
      - 40
@@ -301,10 +301,10 @@ top_random_long from the four-state start.
    * - top_random_long
      - 1
      - 300
-     - 259
+     - 261
      - 108
      - 32,329
-     - Fail
+     - Pass
 
 top_random also builds and runs in Verilator with the options of the
 coverage script plus ``--coverage-user``, which the covergroups need::
@@ -323,15 +323,20 @@ from the same seed in the simulator, because the two solvers draw
 differently. The covergroup bins also appear in the coverage data file, and
 ``get_inst_coverage()`` returned nonzero figures in that run.
 
-top_random_long hit every bin it requires. It fails because two blocks of
-the clean band are reported clean with payloads 20 and 16 bits away from the
-transmitted ones. Both sampled pass tables far from their reset values
-(alpha up to 16/16, beta up to 22), one carried a 153-bit burst over rows 125
-and 126, the other a broken marker and 123 erased positions. The model
-predicts the same status and payload, so the design follows the
-specification, and the test stays in the regression as a known issue until
-the specification settles the case. The run took about 5 minutes of wall
-time on the shared machine.
+top_random_long hit every bin it requires. Before the lane rule for
+positions with no competitor and reliability 0 (chapter "Decoding
+algorithm", section "SISO lane"), two blocks of the clean band were reported
+clean with payloads 20 and 16 bits away from the transmitted ones, under pass
+tables far above their reset values. With that rule and the column rule of
+the low-confidence flag in the design and the model, it passes. The run took
+about 7 minutes of wall time on the shared machine.
+
+top_random seed 2 fails on the same design. The last counter snapshot reads
+TX_BLOCKS one below the model's count, and every other check passes. Its
+stimulus differs from the earlier passing run only in the transmit underruns
+that the source drew (7 instead of 4), which include a word 0 held at slot 1
+of a block after a transmit reset. Which block the design leaves uncounted
+was not determined, and the case is open.
 
 Tests
 -----
@@ -593,11 +598,18 @@ Results
 
 Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
 states that the list gives, and the README gives the result of the release
-candidate's regression. ``top_random_long`` fails there and is listed in
+candidate's regression. ``top_random_long`` failed there and is listed in
 ``dv/known_failures.list``: on a clean channel, a block with one erasure
-burst and pass tables far above their reset values decodes to a wrong
-codeword that is reported clean (interface specification, section "Pass
-tables"). Every other test passes.
+burst and pass tables far above their reset values decoded to a wrong
+codeword that was reported clean.
+
+The lane rule for positions with reliability 0 and the column rule of the
+low-confidence flag were then added to the design and the model. On that
+design ``tools/sim.sh`` gave these results with the start states of
+``dv/tests.list``: top_random_long seed 1, top_erase_cols and top_tables on
+seeds 1 to 6, top_erasure, top_review, top_corners, top_noisy and top_random
+seeds 1 and 3 pass, and top_random seed 2 fails on the TX_BLOCKS count
+described above. The other tests were not rerun on it.
 
 The tests added for the quality drop by the decoded alignment field
 (``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
