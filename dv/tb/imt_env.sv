@@ -323,7 +323,7 @@ class imt_env;
       if (b != null && w == 89) begin
         released.push_back(b);
         released_agrees.push_back(1);
-        if (keep_seen) seen.push_back(new(b, b.status, b.payload));
+        if (keep_seen) note_seen(b, b.status, b.payload);
         if ($test$plusargs("verbose")) $display("model block %0d start %0d status 0x%08h", b.seq, b.start, b.status);
         blocks_out++;
         if (b.clean) begin
@@ -379,13 +379,19 @@ class imt_env;
     if (burst_errors != 0) payload_errors++;
     released.push_back(b);
     released_agrees.push_back(burst_errors == 0 && vif.mon.rx_out_status == b.status);
-    if (keep_seen) seen.push_back(new(b, vif.mon.rx_out_status, burst_payload));
+    if (keep_seen) note_seen(b, vif.mon.rx_out_status, burst_payload);
     if (vif.mon.rx_out_status[0]) begin
       blocks_clean++;
       if (!payload_seen.exists(hash(burst_payload)))
         fail($sformatf("block %0d reported clean with a payload that was never sent", b.seq));
       else imt_cover::hit("clean_payload_sent");
     end
+  endfunction
+
+  function void note_seen(imt_rx_block b, bit [31:0] status, bit [14335:0] payload);
+    imt_seen_block s;
+    s = new(b, status, payload);
+    seen.push_back(s);
   endfunction
 
   // Find the transmitted block under a framed block and compare the payload
