@@ -441,7 +441,9 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        must rise once and never fall, and LOCK_LOSS and the lock-lost
        interrupt bit must stay 0. Run by ``make accuracy-rtl``, outside CI.
 
-The blocks of ``top_erase_cols`` are of the kinds below. Every burst is
+The blocks of ``top_erase_cols`` are of the kinds below. The exact_four,
+three_rows and short_column kinds hold the column rule's two limits of 4 from
+both sides. Every burst is
 widened to the 20-lane groups of its erase flags before the test counts the
 erased positions of a column. The kinds that use a weight-16 word draw two
 weight-4 codewords of the component code, one for the rows and one for
@@ -461,8 +463,13 @@ erased positions.
      - One burst per row over the 4 columns in each of the 4 rows, plus one or
        two bursts of up to 40 bits, at most 280 erased positions in all
      - Low-confidence by the column rule, never clean
+   * - exact_four
+     - A 1-bit burst at one column in each of 4 rows whose 20-lane groups
+       there start 16 lanes apart, so exactly 4 columns hold exactly 4
+       erased positions
+     - Low-confidence by the column rule
    * - three_rows
-     - The same in 3 of the 4 rows
+     - The same as four_rows in 3 of the 4 rows
      - Not set by the column rule
    * - short_column
      - Columns 124 to 127 in 4 rows, one of them row 127, where exactly one
@@ -537,7 +544,7 @@ parentheses, or not at all where no number is given.
      - top_corners
    * - erase_flags
      - top_corners, top_erasure
-   * - low_conf_cols (9), not_low_conf_three_cols (5), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
+   * - low_conf_cols (9), low_conf_exact_four (3), not_low_conf_three_cols (4), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
      - top_erase_cols
    * - table_burst_exact (30)
      - top_tables
@@ -598,10 +605,9 @@ Results
 
 Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
 states that the list gives, and the README gives the result of the release
-candidate's regression. ``top_random_long`` failed there and is listed in
-``dv/known_failures.list``: on a clean channel, a block with one erasure
-burst and pass tables far above their reset values decoded to a wrong
-codeword that was reported clean.
+candidate's regression. ``top_random_long`` failed there as a known issue:
+on a clean channel, a block with one erasure burst and pass tables far above
+their reset values decoded to a wrong codeword that was reported clean.
 
 The lane rule for positions with reliability 0 and the column rule of the
 low-confidence flag were then added to the design and the model. On that

@@ -176,6 +176,28 @@ class imt_erase_test;
         foreach (c.rows[i]) add_burst(c, 128 * c.rows[i] + 127, 1);
         add_random_bursts(c, $urandom_range(1, 2), 40);
       end
+      "exact_four": begin
+        int column;
+        int lowest;
+        int highest;
+        bit repeated;
+        // Rows whose groups around the column start 16 lanes apart share exactly 4 erased columns
+        column = $urandom_range(24, 100);
+        do begin
+          for (int i = 0; i < 4; i++) c.rows[i] = $urandom_range(1, 126);
+          lowest = 20;
+          highest = -1;
+          repeated = 0;
+          foreach (c.rows[i]) begin
+            int offset;
+            offset = (c.start + 128 * c.rows[i] + column) % 20;
+            if (offset < lowest) lowest = offset;
+            if (offset > highest) highest = offset;
+            for (int k = 0; k < i; k++) if (c.rows[k] == c.rows[i]) repeated = 1;
+          end
+        end while (repeated || highest - lowest != 16);
+        foreach (c.rows[i]) add_burst(c, 128 * c.rows[i] + column, 1);
+      end
       "long_run": begin
         int groups;
         int first_group;
@@ -201,6 +223,7 @@ class imt_erase_test;
         return c.column_rule && c.erased <= erase_limit && payload_hit;
       end
       "three_rows": return !c.column_rule && c.erased <= erase_limit;
+      "exact_four": return c.full_columns == COLUMN_COUNT && c.deepest == COLUMN_DEPTH && c.erased <= erase_limit;
       "short_column": begin
         foreach (c.columns[k])
           if (column_depth(erased, c.columns[k]) != ((k == c.omitted) ? COLUMN_DEPTH - 1 : COLUMN_DEPTH)) return 0;
@@ -285,7 +308,7 @@ class imt_erase_test;
     end
     count_columns(c, erased);
     c.mean = total >> 14;
-    if ((c.kind == "four_rows") != c.column_rule && c.kind != "random")
+    if ((c.kind == "four_rows" || c.kind == "exact_four") != c.column_rule && c.kind != "random")
       env.fail($sformatf("%0s block at %0d: the packed stream %0s the column rule", c.kind, c.start,
                          c.column_rule ? "sets" : "does not set"));
     c.low_confidence = c.mean < floor_value || c.erased > erase_limit || c.column_rule;
@@ -342,6 +365,7 @@ class imt_erase_test;
       if (c.kind == "four_rows" && clean)
         env.fail($sformatf("block at %0d: erasures over a weight-16 codeword reported clean", c.start));
       if (c.kind == "four_rows" && low_confidence && !clean) imt_cover::hit("low_conf_cols");
+      if (c.kind == "exact_four" && low_confidence && !clean) imt_cover::hit("low_conf_exact_four");
       if (c.kind == "three_rows" && !low_confidence) imt_cover::hit("not_low_conf_three_cols");
       if (c.kind == "short_column" && !low_confidence) imt_cover::hit("not_low_conf_short_column");
       if (c.kind == "long_run" && !low_confidence) imt_cover::hit("not_low_conf_long_run");
@@ -380,10 +404,10 @@ class imt_erase_test;
     prefixes[3] = 32 * $urandom_range(0, 4) + $urandom_range(17, 27);
     for (int s = 0; s < 3; s++) begin
       string kinds [$];
-      if (s == 0) kinds = '{"four_rows", "four_rows", "four_rows", "three_rows", "three_rows", "three_rows", "random",
+      if (s == 0) kinds = '{"four_rows", "four_rows", "four_rows", "three_rows", "three_rows", "exact_four", "random",
                             "random"};
       else kinds = '{"four_rows", "four_rows", "four_rows", "three_rows", "short_column", "short_column",
-                     "short_column", "random"};
+                     "short_column", "exact_four"};
       shuffle(kinds);
       run_stream(prefixes[s], kinds);
     end
@@ -399,7 +423,8 @@ class imt_erase_test;
     foreach (lane_seen[i]) lanes += lane_seen[i];
     imt_cover::hit("erase_cols_start_lanes", lanes);
     test.require("low_conf_cols", 9);
-    test.require("not_low_conf_three_cols", 5);
+    test.require("low_conf_exact_four", 3);
+    test.require("not_low_conf_three_cols", 4);
     test.require("not_low_conf_short_column", 6);
     test.require("not_low_conf_long_run", 6);
     test.require("long_run_380");
