@@ -104,8 +104,8 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized six times with ``make synth``, the first
-two on 8 threads and the last four on 4, 4, 6 and 4 threads, and every unit
+The full design was synthesized seven times with ``make synth``, the first
+two on 8 threads and the last five on 4, 4, 6, 4 and 4 threads, and every unit
 alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
 running other jobs at a load of 30 to 60 on 8 cores during these runs, so the
 runtimes are upper bounds. A negative slack is a failing path, and such paths
@@ -120,7 +120,8 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 3
      - Run 4
      - Run 5
-     - Run 6 (release)
+     - Run 6
+     - Run 7 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -128,11 +129,13 @@ are fixed in the RTL, never by relaxing the clock.
      - -71.5
      - +183.7
      - +54.0
+     - +154.1
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
      - 0
    * - Layout estimate (ps)
@@ -142,6 +145,7 @@ are fixed in the RTL, never by relaxing the clock.
      - +29
      - +10
      - 0
+     - +2
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -149,6 +153,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 2,820,220
      - 2,813,123
      - 2,824,506
+     - 2,842,840
    * - Flops
      - 644,198
      - 644,589
@@ -156,7 +161,9 @@ are fixed in the RTL, never by relaxing the clock.
      - 645,952
      - 646,468
      - 646,465
+     - 654,536
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -170,6 +177,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 427,564.6
      - 427,078.3
      - 428,118.1
+     - 431,736.6
    * - Runtime (s)
      - 880
      - 588
@@ -177,6 +185,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 917
      - 837
      - 293
+     - 316
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -184,6 +193,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 7,238
      - 7,555
      - 7,063
+     - 7,511
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -202,10 +212,18 @@ they are and merged after the register, so the late select no longer reaches
 a 160-bit multiplexer. The framer alone then failed by 47.2 ps from the
 registered select through the merged found flag to the shadow select of the
 search, so for run 6 the found flag is merged before its register again,
-while the wide sources stay merged after it. Run 6 is the release design, and
-it also took the constraints with the port reference pin described under
-"Constraints". Its worst path runs from the quality drop to the end-of-block
-count of the lock module.
+while the wide sources stay merged after it. Run 6 also took the
+constraints with the port reference pin described under "Constraints", and
+its worst path runs from the quality drop to the end-of-block count of the
+lock module.
+
+Run 7 is the release design, on commit f47ad29. It took the erasure column
+rule of the conditioner and the zero-reliability rule of the SISO lane, which
+came after run 6. Its worst path runs from the
+shadow flag of the lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its
+end-of-block count. The layout estimate of +2 ps is set by the path from the
+tag pipeline of the SISO lanes to the beta register of the iteration
+controller (``u_iter_ctl.siso_in_beta``).
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -225,12 +243,12 @@ count of the lock module.
      - 10,268
      - 8,292.7
    * - imt_llr_cond
-     - 269.1
+     - 113.6
      - 0
-     - 363
-     - 20,919
-     - 3,435
-     - n/a
+     - 121
+     - 26,766
+     - 4,338
+     - 3,655.2
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -239,12 +257,12 @@ count of the lock module.
      - 1,821
      - 2,558.6
    * - imt_siso_lane
-     - 347.6
+     - 528.9
      - 0
-     - 313
-     - 132,719
-     - 23,919
-     - 18,209
+     - 402
+     - 136,562
+     - 24,815
+     - 18,736.7
    * - imt_blk_bank
      - 126.6
      - 0
@@ -282,14 +300,13 @@ count of the lock module.
      - 712.4
 
 The framer row was measured after its split and before its record sources
-were registered for run 5. The SISO lane row was measured after its constant
-register bits were removed. The rows of ``imt_iter_ctl``, ``imt_out`` and
-``imt_regs`` are from before the FAIL_DIST field was added, and the
-conditioner's area was not recorded. The layout section below gives the
-synthesis figures of every unit at its layout. The area of ``imt_blk_ibuf`` is nearly all its ten
-macros. The estimates of ``imt_blk_bank`` and ``imt_iter_ctl`` are set by
-paths from an input port to an output port or a register, which carry the
-port budget on both sides.
+were registered for run 5. The rows of the conditioner and the SISO lane are
+from the synthesis that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
+ran on commit f47ad29, with the RTL of run 7. The rows of ``imt_iter_ctl``,
+``imt_out`` and ``imt_regs`` are from before the FAIL_DIST field was added.
+The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
+``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
+an output port or a register, which carry the port budget on both sides.
 
 Failing paths
 -------------
@@ -311,7 +328,7 @@ Failing paths
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
 
-Runs 5 and 6 have no failing path. The fixes are described under
+Runs 5, 6 and 7 have no failing path. The fixes are described under
 "Results".
 
 Layout
@@ -393,8 +410,8 @@ Results
      - 1,611.3
      - yes
      - passed
-     - 101
-     - 2
+     - 75
+     - 1
    * - ``imt_blk_ibuf``
      - 9,016
      - 10
@@ -406,8 +423,8 @@ Results
      - 16,119.5
      - yes
      - passed
-     - 175
-     - 3
+     - 155
+     - 2
    * - ``imt_regs``
      - 5,563
      - 0
@@ -419,8 +436,8 @@ Results
      - 786.6
      - yes
      - passed
-     - 92
-     - 5
+     - 72
+     - 4
    * - ``imt_tx``
      - 20,801
      - 0
@@ -432,8 +449,8 @@ Results
      - 2,915.4
      - yes
      - passed
-     - 141
-     - 13
+     - 146
+     - 12
    * - ``imt_iter_ctl``
      - 22,823
      - 0
@@ -445,21 +462,21 @@ Results
      - 2,811.4
      - yes
      - passed
-     - 92
-     - 22
+     - 95
+     - 44
    * - ``imt_llr_cond``
-     - 24,436
+     - 31,044
      - 0
      - 0
-     - 651.3
-     - 13.3
-     - 1,187.3
-     - 0.3
-     - 3,070.9
+     - 639.3
+     - 9.8
+     - 1,183.1
+     - 0.8
+     - 3,958.4
      - yes
      - passed
-     - 131
-     - 40
+     - 121
+     - 22
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -471,21 +488,21 @@ Results
      - 7,494.0
      - yes
      - passed
-     - 211
-     - 17
+     - 212
+     - 19
    * - ``imt_siso_lane``
-     - 152,600
+     - 156,014
      - 0
      - 0
-     - 1,234.7
-     - 10.5
-     - 1,477.4
-     - 9.3
-     - 19,566.3
+     - 1,250.6
+     - 30.0
+     - 1,478.9
+     - 11.0
+     - 20,076.2
      - yes
      - passed
-     - 659
-     - 56
+     - 436
+     - 49
    * - ``imt_rx_framer``
      - 68,744
      - 0
@@ -497,8 +514,8 @@ Results
      - 9,193.5
      - yes
      - passed
-     - n/a
-     - 39
+     - 204
+     - 66
    * - ``imt_out``
      - 16,306
      - 0
@@ -510,16 +527,40 @@ Results
      - 2,079.3
      - yes
      - passed
-     - 100
-     - 11
+     - 73
+     - 4
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
-that of all instances, macros included. The figures are from the last layout
-of each unit, run with the steps of ``make pnr`` (``tools/pnr_unit.sh UNIT``)
-on 4 threads, and the table was printed by ``scripts/pnr_report.py``, the last
-step of ``make pnr``. The machine was shared with other jobs, so the runtimes
-are upper bounds.
+that of all instances, macros included. Layout is the time of the flow and
+proof that of the routed-netlist proof. The rows were measured by two calls of
+``make pnr`` on 4 threads (``NUM_CORES=4 SYNTH_THREADS=4``), and each call
+printed its table with ``scripts/pnr_report.py`` as its last step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Call
+     - Commit
+     - Rows
+     - Wall time
+   * - ``make pnr``
+     - 42065f8
+     - The eight units other than ``imt_llr_cond`` and ``imt_siso_lane``
+     - 32 min 28 s for all ten units
+   * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
+     - f47ad29
+     - ``imt_llr_cond`` and ``imt_siso_lane``
+     - 11 min 14 s
+
+Both calls passed, and the times include synthesis and the proofs. The first
+call laid out all ten units in one run. Its conditioner and SISO lane passed
+too, and their rows were replaced after the erasure column rule of the
+conditioner and the zero-reliability rule of the lane were added. The sources
+of the other eight units are the same at both commits. The earlier layouts of
+one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same slacks,
+cells and areas as the first call. The machine was shared with other jobs, so
+the runtimes are upper bounds.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
@@ -530,19 +571,12 @@ miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
 routing). Before the port delays were counted from a register clock pin, the
 same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
 needed 13,811 hold buffers after its clock tree (in a run that was stopped
-there), against 1,415 in all with the reference pin.
+there). With the reference pin, the lane of the table needed 1,487 in all.
 
-The SISO lane and the framer were laid out again after the rework of the
-lane's candidate, reliability and extrinsic stages and of the framer's
-candidate module. The framer row is from ``make pnr PNR_UNITS=imt_rx_framer``
-on the release RTL, whose layout time was not recorded. The other units'
-sources have not changed since their layout, but for new constants in the
-parameter include that they do not use. The framer before its split into
-sub-modules was laid out once
-and failed hold at BC by up to 0.53 ps at three delay-line flops, so the
-framer settings now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``).
-The split framer passed with that setting, before and after the rework of its
-candidate module.
+The framer before its split into sub-modules was laid out once and failed
+hold at BC by up to 0.53 ps at three delay-line flops, so the framer settings
+now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer
+passes with that setting.
 
 The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
 reference of its RTL holds a constant x, so the proof lets the netlist take
@@ -724,10 +758,11 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 6 of ``make synth`` (section "Results"),
-2,824,506 cells of which 646,465 are flops, and 12 macros. The figures below
-were measured by ``make gate`` on it, on a shared 8-core machine running
-other jobs, so the times are upper bounds. The netlists of runs 5 and 3
+The release netlist is that of run 7 of ``make synth`` (section "Results"),
+2,842,840 cells of which 654,536 are flops, and 12 macros, on commit f47ad29.
+The figures below were measured by ``make gate`` on it, with the same RTL, on
+a shared 8-core machine running other jobs, so the times are upper bounds.
+The whole target took 90 s of wall time. The netlists of runs 6, 5 and 3
 passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
@@ -742,20 +777,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 92
-     - 3,985
+     - 42
+     - 4,014
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 57
-     - 3,965
+     - 44
+     - 4,014
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 5.2
-     - 410
+     - 3.7
+     - 408
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
