@@ -384,8 +384,10 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_fail_dist
      - Noisy blocks at 3.75 dB with FAIL_DIST 0 and FAIL_LIMIT 1, then at
        3.5 dB with FAIL_DIST 2 and FAIL_LIMIT 2. The model predicts the drops
-       and the hunts that follow, and at least one block must have field
-       errors within FAIL_DIST.
+       and the hunts that follow. Then clean blocks at FAIL_DIST 2 whose
+       alignment fields are sent 1 or 2 bits off the word, which must cause
+       no drop and must hit the within-FAIL_DIST point whatever the noise
+       draw of the simulator.
    * - top_fail_off
      - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB, and
        FAIL_LIMIT 0 on an all-zero payload locked at a wrong phase. rx_lock

@@ -284,9 +284,37 @@ class imt_test;
     noisy_stream(24, 3.5);
     $display("fail_dist: %0d drops at FAIL_DIST 0, %0d at FAIL_DIST 2", drops, imt_cover::count("quality_drop") - drops);
     require("quality_drop", drops + 1);
+
+    // Send fields 1 and 2 bits off on clean blocks, so the point does not rest on the noise draw
+    progress("FAIL_DIST 2 with alignment fields 1 and 2 bits off");
+    restart_receiver(framer_value(8, 3, 5, 2, 2));
+    drops = imt_cover::count("quality_drop");
+    near_field_stream(8);
+    if (imt_cover::count("quality_drop") != drops)
+      env.fail($sformatf("%0d drops on fields within FAIL_DIST", imt_cover::count("quality_drop") - drops));
     require("quality_within_dist");
     require_latency();
     env.check_counters();
+  endtask
+
+  // Clean blocks after a locking run, each with its alignment field 1 or 2 bits off the word
+  task near_field_stream(int blocks);
+    imt_stream st;
+    imt_block_spec s;
+    int first;
+    st = new();
+    st.add_noise($urandom_range(0, 159));
+    add_blocks(st, 4);
+    for (int i = 0; i < blocks; i++) begin
+      s = spec();
+      first = $urandom_range(0, 63);
+      s.align[first] = !s.align[first];
+      if (i % 2 == 1) s.align[(first+1+$urandom_range(0, 62))%64] ^= 1'b1;
+      void'(st.add_block(s));
+    end
+    add_blocks(st, 2);
+    play(st);
+    drain();
   endtask
 
   // FAIL_LIMIT 0 keeps the lock on noisy blocks and on a wrong phase
