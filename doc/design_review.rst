@@ -141,7 +141,7 @@ column fails without it. Tests are named as in ``dv/tests.list``.
      - High
      - ERASE_LIMIT resets to 280, the most that one 256-bit burst can erase,
        so more erasure than the target makes the block low-confidence. A
-       smaller ambiguous set is listed among the known issues.
+       smaller ambiguous set is closed by R4-2.
      - ``top_random_long``
    * - R3-4
      - The framer's block marks moved one cycle later to meet 400 MHz, which
