@@ -192,7 +192,10 @@ one marker check and the test places three events
 on the cycle that accepts the word holding that marker's last bit: erase
 flags (``cross_erase``, never zero) on the word, and a table or setting write
 (``cross_group``, weights 2 and 1) timed to complete in that cycle. The erase
-flags leave the LLRs in place, so they do not change the marker.
+flags leave the LLRs in place, so they do not change the marker. When no
+block up to the middle of the stream has drawn a miss crossing with a table
+write, the next block expected to be locked is randomized with that mode and
+group forced, so every seed and every simulator's random stream holds one.
 
 .. list-table::
    :header-rows: 1

@@ -20,6 +20,7 @@ class imt_random_test;
   int              randomize_failures;
   bit              monitoring;
   bit              expect_locked;
+  bit              miss_table_drawn;
   int              match_run;
   int              miss_run;
 
@@ -76,7 +77,16 @@ class imt_random_test;
       t.index = i;
       t.align = env.regs.align;
       t.follow_framer(expect_locked);
-      if (!t.randomize()) randomize_failed($sformatf("block %0d", i));
+
+      // Force one table write on a missed marker in the second half, so the cross does not rest on the draw
+      if (!miss_table_drawn && expect_locked && i >= blocks / 2 && i + 1 < blocks) begin
+        if (!t.randomize() with {
+              cross_mode == CROSS_MISS;
+              cross_group == GROUP_TABLE;
+            })
+          randomize_failed($sformatf("block %0d with a forced crossing", i));
+      end else if (!t.randomize()) randomize_failed($sformatf("block %0d", i));
+      if (t.cross_mode == CROSS_MISS && t.cross_group == GROUP_TABLE) miss_table_drawn = 1;
       predict_framer(t);
       t.start = stream.add_block(t.spec);
       txns.push_back(t);
