@@ -531,6 +531,8 @@ parentheses, or not at all where no number is given.
 
    * - Point
      - Required by
+   * - clean
+     - top_smoke
    * - lock, lock_lost_by_misses, verify_miss
      - top_corners
    * - lock_inside_previous_block
@@ -555,8 +557,10 @@ parentheses, or not at all where no number is given.
      - top_review
    * - corrected
      - top_noisy
-   * - reset_apb_in_traffic, reset_rx_in_traffic, reset_tx_in_traffic
+   * - reset_apb_in_traffic
      - top_resets, top_review
+   * - reset_rx_in_traffic, reset_tx_in_traffic
+     - top_resets
    * - align_write_in_hold
      - top_resets
    * - counter_checked
