@@ -192,7 +192,10 @@ one marker check and the test places three events
 on the cycle that accepts the word holding that marker's last bit: erase
 flags (``cross_erase``, never zero) on the word, and a table or setting write
 (``cross_group``, weights 2 and 1) timed to complete in that cycle. The erase
-flags leave the LLRs in place, so they do not change the marker.
+flags leave the LLRs in place, so they do not change the marker. When no
+block up to the middle of the stream has drawn a miss crossing with a table
+write, the next block expected to be locked is randomized with that mode and
+group forced, so every seed and every simulator's random stream holds one.
 
 .. list-table::
    :header-rows: 1
@@ -301,10 +304,10 @@ top_random_long from the four-state start.
    * - top_random_long
      - 1
      - 300
-     - 259
+     - 261
      - 108
      - 32,329
-     - Fail
+     - Pass
 
 top_random also builds and runs in Verilator with the options of the
 coverage script plus ``--coverage-user``, which the covergroups need::
@@ -323,15 +326,18 @@ from the same seed in the simulator, because the two solvers draw
 differently. The covergroup bins also appear in the coverage data file, and
 ``get_inst_coverage()`` returned nonzero figures in that run.
 
-top_random_long hit every bin it requires. It fails because two blocks of
-the clean band are reported clean with payloads 20 and 16 bits away from the
-transmitted ones. Both sampled pass tables far from their reset values
-(alpha up to 16/16, beta up to 22), one carried a 153-bit burst over rows 125
-and 126, the other a broken marker and 123 erased positions. The model
-predicts the same status and payload, so the design follows the
-specification, and the test stays in the regression as a known issue until
-the specification settles the case. The run took about 5 minutes of wall
-time on the shared machine.
+top_random_long hit every bin it requires. Before the lane rule for
+positions with no competitor and reliability 0 (chapter "Decoding
+algorithm", section "SISO lane"), two blocks of the clean band were reported
+clean with payloads 20 and 16 bits away from the transmitted ones, under pass
+tables far above their reset values. With that rule and the column rule of
+the low-confidence flag in the design and the model, it passes. The run took 2
+to 7 minutes of wall time on the shared machine, depending on its load.
+
+The transmit underruns that top_random seed 2 draws changed with these
+rules, and its run now holds a word 0 29 cycles before a transmit reset. The
+model takes the count of a block that such a reset cuts as uncertain, and
+the seed passes.
 
 Tests
 -----
@@ -381,8 +387,10 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_fail_dist
      - Noisy blocks at 3.75 dB with FAIL_DIST 0 and FAIL_LIMIT 1, then at
        3.5 dB with FAIL_DIST 2 and FAIL_LIMIT 2. The model predicts the drops
-       and the hunts that follow, and at least one block must have field
-       errors within FAIL_DIST.
+       and the hunts that follow. Then clean blocks at FAIL_DIST 2 whose
+       alignment fields are sent 1 or 2 bits off the word, which must cause
+       no drop and must hit the within-FAIL_DIST point whatever the noise
+       draw of the simulator.
    * - top_fail_off
      - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB, and
        FAIL_LIMIT 0 on an all-zero payload locked at a wrong phase. rx_lock
@@ -410,6 +418,20 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
    * - top_erasure
      - Clean blocks, each with one erasure burst of 1 to 256 bits at a random
        place, all reported clean with the sent payload
+   * - top_erase_cols
+     - 30 blocks on a clean channel with several erasure bursts each, from a
+       receive reset at block starts of lane 0, lane 159 and two random lanes.
+       The low_confidence bit of every block must follow from its packed
+       input by the rules of the chapter "Decoding algorithm", section
+       "Conditioning", and a block reported clean must carry the sent
+       payload. The cases are below.
+   * - top_tables
+     - 30 blocks on a clean channel at input magnitude 4 with one erasure
+       burst of 100 to 256 bits each, every third in the parity rows, under
+       five sets of ALPHA and BETA far above their reset values: flat alpha
+       16 and beta 24, flat 16 and 16, flat 12 and 20, flat 24 and 31, and
+       random alpha 12 to 24 and beta 16 to 31 per pass. Every block must
+       come out with the sent payload.
    * - top_latency
      - Latency from the last bit (exactly L_REL) and from the first bit (at
        most 480) on every block of gap-free streams at three phases
@@ -421,6 +443,56 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        and in order as the transmitted block after the previous one, rx_lock
        must rise once and never fall, and LOCK_LOSS and the lock-lost
        interrupt bit must stay 0. Run by ``make accuracy-rtl``, outside CI.
+
+The blocks of ``top_erase_cols`` are of the kinds below. The exact_four,
+three_rows and short_column kinds hold the column rule's two limits of 4 from
+both sides. Every burst is
+widened to the 20-lane groups of its erase flags before the test counts the
+erased positions of a column. The kinds that use a weight-16 word draw two
+weight-4 codewords of the component code, one for the rows and one for
+columns within 17 neighbouring columns, from the syndrome columns that the
+test computes from g(x) itself. At every erased position of those rows and
+columns the input sign is the sent bit XOR the product of the two words, so
+a block of the first kind holds a codeword of the product code at its
+erased positions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Erasures
+     - Expected
+   * - four_rows
+     - One burst per row over the 4 columns in each of the 4 rows, plus one or
+       two bursts of up to 40 bits, at most 280 erased positions in all
+     - Low-confidence by the column rule, never clean
+   * - exact_four
+     - A 1-bit burst at one column in each of 4 rows whose 20-lane groups
+       there start 16 lanes apart, so exactly 4 columns hold exactly 4
+       erased positions
+     - Low-confidence by the column rule
+   * - three_rows
+     - The same as four_rows in 3 of the 4 rows
+     - Not set by the column rule
+   * - short_column
+     - Columns 124 to 127 in 4 rows, one of them row 127, where exactly one
+       row's group starts at column 125, so column 124 holds 3 erased
+       positions and only 3 columns are erasure-full
+     - Not set by the column rule
+   * - random
+     - Two to four bursts of up to 120 bits with random input under them
+     - By the rules
+   * - long_run
+     - One run of 240 to 380 consecutive erased positions (380 in the first
+       block) with random input under it, ERASE_LIMIT 400
+     - Not low-confidence
+
+Inside a row the erasure-full columns of 4 rows come in runs of a multiple
+of 4, because each row moves the 20-lane groups on by 8 lanes. Only the end
+of a row can hold exactly 3, and only at block starts of 3 modulo 4, so the
+short_column blocks sit in the two streams that start at such lanes. Row 127
+spills its group into the next block, so no short_column block follows
+another.
 
 The long run takes its settings from ``+settings``, and each variant is a
 test of its own so that they run in parallel.
@@ -451,7 +523,8 @@ Cover points
 ------------
 
 The model and the environment count the events below and print them. A test
-fails when a point it requires was not hit.
+fails when a point it requires was hit fewer times than the number in
+parentheses, or not at all where no number is given.
 
 .. list-table::
    :header-rows: 1
@@ -476,6 +549,10 @@ fails when a point it requires was not hit.
      - top_corners
    * - erase_flags
      - top_corners, top_erasure
+   * - low_conf_cols (9), low_conf_exact_four (3), not_low_conf_three_cols (4), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
+     - top_erase_cols
+   * - table_burst_exact (30)
+     - top_tables
    * - low_confidence
      - top_review
    * - corrected
@@ -535,11 +612,19 @@ Results
 
 Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
 states that the list gives, and the README gives the result of the release
-candidate's regression. ``top_random_long`` fails there and is listed in
-``dv/known_failures.list``: on a clean channel, a block with one erasure
-burst and pass tables far above their reset values decodes to a wrong
-codeword that is reported clean (interface specification, section "Pass
-tables"). Every other test passes.
+candidate's regression. ``top_random_long`` failed there as a known issue:
+on a clean channel, a block with one erasure burst and pass tables far above
+their reset values decoded to a wrong codeword that was reported clean.
+
+The lane rule for positions with reliability 0 and the column rule of the
+low-confidence flag were then added to the design and the model. On that
+design ``tools/sim.sh`` gave these results with the start states of
+``dv/tests.list``: top_random seeds 1 to 3, top_random_long seed 1,
+top_erase_cols and top_tables on seeds 1 to 6, and top_smoke, top_noisy,
+top_corners, top_review, top_review2, top_erasure, top_latency, top_resets,
+top_regs, top_fail_dist, top_fail_off, top_relock, top_zero_rows0 to
+top_zero_rows7 and top_zero_mag4 on their listed seeds pass. The top_long
+runs and the unit tests were not rerun on it.
 
 The tests added for the quality drop by the decoded alignment field
 (``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
