@@ -22,6 +22,9 @@ class imt_rx_driver;
   int          erase_percent;
   int          presented_tag;
 
+  // Erase flags put on the line word of a given cycle, which then has no gap
+  bit [7:0]    erase_at [int];
+
   function new(virtual imt_top_if vif);
     this.vif = vif;
     presented_tag = -1;
@@ -53,7 +56,7 @@ class imt_rx_driver;
 
   function void drive(int next_cycle);
     if (loopback) begin
-      drive_line();
+      drive_line(next_cycle);
       return;
     end
     if (!playing || next_cycle < start_cycle || next_entry >= stream.entry_valid.size()) begin
@@ -68,16 +71,18 @@ class imt_rx_driver;
   endfunction
 
   // Present the next transmit word with noise, or a gap
-  function void drive_line();
+  function void drive_line(int next_cycle);
     bit [159:0] bits;
     bit [799:0] word;
     bit [7:0] flags;
-    if (gap_left > 0) begin
+    bit forced;
+    forced = erase_at.exists(next_cycle);
+    if (gap_left > 0 && !forced) begin
       gap_left--;
       idle();
       return;
     end
-    if (gap_percent > 0 && $urandom_range(1, 100) <= gap_percent) begin
+    if (gap_percent > 0 && !forced && $urandom_range(1, 100) <= gap_percent) begin
       gap_left = $urandom_range(0, gap_max - 1);
       imt_cover::hit("rx_valid_gap");
       idle();
@@ -104,6 +109,7 @@ class imt_rx_driver;
       flags[$urandom_range(0, 7)] = 1;
       imt_cover::hit("erase_flags_loopback");
     end
+    if (forced) flags = erase_at[next_cycle];
     vif.rx_in_valid = 1;
     vif.rx_in_llr = word;
     vif.rx_in_erase = flags;

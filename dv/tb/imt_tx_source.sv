@@ -8,6 +8,9 @@ class imt_tx_source;
   int          gap_percent;
   int          underrun_percent;
   int          underrun_cycles [int];
+
+  // Cycle that drops the block in progress and presents a new word 0
+  int          restart_cycle = -1;
   int          sent_blocks;
   int          words_taken;
 
@@ -50,15 +53,17 @@ class imt_tx_source;
       vif.tx_in_data = {5{$urandom}};
       return;
     end
-    if (word >= 90) new_block();
+    if (word >= 90 || next_cycle == restart_cycle) new_block();
     valid = 1;
 
-    // Hold valid low only where the transmitter is not ready, unless an underrun is due
-    if (gap_percent > 0 && !vif.tx_in_ready && $urandom_range(1, 100) <= gap_percent) valid = 0;
-    if (underrun_cycles.exists(next_cycle)) valid = 0;
-    if (underrun_percent > 0 && $urandom_range(1, 1000) <= underrun_percent) begin
-      valid = 0;
-      imt_cover::hit("tx_random_gap");
+    // Hold valid low only where the transmitter is not ready, unless an underrun is due, and never at a restart
+    if (next_cycle != restart_cycle) begin
+      if (gap_percent > 0 && !vif.tx_in_ready && $urandom_range(1, 100) <= gap_percent) valid = 0;
+      if (underrun_cycles.exists(next_cycle)) valid = 0;
+      if (underrun_percent > 0 && $urandom_range(1, 1000) <= underrun_percent) begin
+        valid = 0;
+        imt_cover::hit("tx_random_gap");
+      end
     end
     presenting = 1;
     last_valid = valid;
