@@ -796,29 +796,148 @@ class imt_test;
     if (env.tx.underruns == 0) env.fail("no transmit underrun was seen");
   endtask
 
+  // Return after the closing edge of a cycle, with that cycle's port values in the monitor
+  task wait_cycle_end(int target, output bit on_time);
+    on_time = env.cycle < target;
+    if (!on_time) begin
+      env.fail($sformatf("cycle %0d: cycle %0d has already passed", env.cycle, target));
+      return;
+    end
+    do @(negedge vif.clk); while (env.cycle < target);
+  endtask
+
+  // Time a register read to complete in the first cycle after presetn
+  task first_access_apb();
+    imt_apb_request access;
+    env.reset_pulse(0, 3);
+    env.wait_cycles(1);
+    access = env.apb.post(0, IMT_REG_ID, 0, env.first_run_cycle(0));
+    env.wait_cycles(8);
+    if (access.done && access.done_cycle == access.at_cycle) imt_cover::hit("first_access_apb");
+    else
+      env.fail($sformatf("the register access timed for cycle %0d after presetn completed in cycle %0d",
+                         access.at_cycle, access.done_cycle));
+  endtask
+
+  // Put erase flags on the last word ignored in a receive reset and on the first word taken after it
+  task first_access_rx();
+    bit [31:0] count_before;
+    bit [31:0] count_after;
+    bit [7:0] late_flags;
+    bit [7:0] first_flags;
+    bit [11:0] counter_address;
+    bit on_time;
+    int first;
+    int counted;
+    int expected;
+
+    // Read ERASE_FLAGS before the reset
+    counter_address = IMT_REG_CNT_BASE + 12'(4 * IMT_CNT_ERASE_FLAGS);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_before);
+
+    env.reset_pulse(1, 4);
+    env.wait_cycles(1);
+    first = env.first_run_cycle(1);
+
+    // Use 3 and 5 flags, so the count tells which of the two words was taken
+    late_flags = 8'h07 << $urandom_range(0, 5);
+    first_flags = 8'h1F << $urandom_range(0, 3);
+    env.rxd.erase_at[first - 1] = late_flags;
+    env.rxd.erase_at[first] = first_flags;
+
+    // Check both words reached the port
+    wait_cycle_end(first - 1, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == late_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", first - 1, late_flags));
+    wait_cycle_end(first, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == first_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", first, first_flags));
+    env.rxd.erase_at.delete();
+
+    // Read ERASE_FLAGS again well after both words
+    env.wait_cycles(40);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_after);
+    counted = count_after - count_before;
+    expected = $countones(first_flags);
+    progress($sformatf("receive domain runs from cycle %0d, ERASE_FLAGS rose by %0d", first, counted));
+    if (counted == expected) imt_cover::hit("first_access_rx");
+    else
+      env.fail($sformatf("ERASE_FLAGS rose by %0d, expected %0d from cycle %0d (flags 0x%02h) and none from cycle %0d (flags 0x%02h)",
+                         counted, expected, first, first_flags, first - 1, late_flags));
+  endtask
+
+  // Check tx_in_ready low in the last cycle of a transmit reset and high in the first cycle after it
+  task check_first_tx_slot(int first, output bit ready);
+    bit on_time;
+    ready = 0;
+    wait_cycle_end(first - 1, on_time);
+    if (on_time && vif.mon.tx_in_ready) env.fail($sformatf("cycle %0d: tx_in_ready high in transmit reset", first - 1));
+    wait_cycle_end(first, on_time);
+    if (!on_time) return;
+    ready = vif.mon.tx_in_ready;
+    if (!ready) env.fail($sformatf("cycle %0d: tx_in_ready low in the first cycle after the transmit reset", first));
+  endtask
+
+  // Offer word 0 in the first cycle after a transmit reset and follow it into the coded stream
+  task first_access_tx();
+    bit [159:0] offered;
+    bit ready;
+    int first;
+    int checked;
+    int bit_errors;
+
+    env.reset_pulse(2, 5);
+    env.wait_cycles(1);
+    first = env.first_run_cycle(2);
+    env.src.restart_cycle = first;
+    check_first_tx_slot(first, ready);
+    if (!ready) return;
+    if (!(vif.mon.tx_in_valid && vif.mon.tx_in_sob)) begin
+      env.fail($sformatf("cycle %0d: word 0 was not presented", first));
+      return;
+    end
+    offered = vif.mon.tx_in_data;
+    checked = env.tx.checked_blocks;
+    bit_errors = env.tx.bit_errors;
+
+    // Wait for block 0 to be compared with the line
+    while (env.tx.checked_blocks == checked && env.cycle < first + 600) env.wait_cycles(1);
+    progress($sformatf("transmit domain runs from cycle %0d, block 0 compared with the line", first));
+    if (env.tx.checked_blocks == checked || !env.tx.by_index.exists(0)) begin
+      env.fail($sformatf("block 0 after the transmit reset ending for cycle %0d was never compared", first));
+      return;
+    end
+    if (!env.tx.by_index[0].whole || env.tx.by_index[0].payload[159:0] != offered)
+      env.fail($sformatf("block 0 after the transmit reset does not start with the word taken in cycle %0d", first));
+    else if (env.tx.bit_errors != bit_errors)
+      env.fail($sformatf("block 0 after the transmit reset differs on the line from its word 0 taken in cycle %0d",
+                         first));
+    else imt_cover::hit("first_access_tx");
+  endtask
+
   task resets();
     imt_apb_request align_write;
+    bit ready;
+    bit dropped;
     int holds;
     int blocks;
-    // Each domain reset alone while the others carry traffic
+    int first;
+    int checked;
+    int bit_errors;
+    // Each domain reset alone while the others carry traffic, with an access in the first cycle after it
     env.src.enabled = 1;
     env.rxd.loopback = 1;
     while (env.blocks_out < 3) env.wait_cycles(64);
     for (int d = 0; d < 3; d++) begin
-      imt_apb_request first_access;
       env.wait_cycles($urandom_range(0, 101));
       progress($sformatf("reset of domain %0d alone", d));
-      fork
-        env.reset_pulse(d, 3 + d);
-      join
-
-      // Time a read to complete in the first cycle the register domain runs
-      env.wait_cycles(1);
-      if (d == 0) first_access = env.apb.post(0, 12'h000, 0, env.first_run_cycle(0));
-      env.wait_cycles(8);
-      if (d == 0 && !(first_access.done && first_access.done_cycle == first_access.at_cycle))
-        env.fail($sformatf("the register access timed for cycle %0d after presetn completed in cycle %0d",
-                           first_access.at_cycle, first_access.done_cycle));
+      case (d)
+        0: first_access_apb();
+        1: first_access_rx();
+        default: first_access_tx();
+      endcase
       while (env.blocks_out < 3 * (d + 2) + 3) env.wait_cycles(64);
     end
 
@@ -827,6 +946,15 @@ class imt_test;
     progress("transmit reset with a held word and an alignment write");
     env.reset_pulse(2, 3);
     holds = env.tx.held;
+
+    // Check the first word after the reset, which has no tx_in_sob, is taken and dropped
+    env.wait_cycles(1);
+    first = env.first_run_cycle(2);
+    check_first_tx_slot(first, ready);
+    dropped = ready && vif.mon.tx_in_valid && !vif.mon.tx_in_sob;
+    if (ready && !dropped) env.fail($sformatf("cycle %0d: a word without tx_in_sob was not presented", first));
+    checked = env.tx.checked_blocks;
+    bit_errors = env.tx.bit_errors;
     while (env.tx.held == holds) env.wait_cycles(1);
 
     // Change the alignment word while the word is held, and wait for the receiver to relock on it
@@ -840,10 +968,21 @@ class imt_test;
     while (env.blocks_out < blocks + 14) env.wait_cycles(64);
     env.src.enabled = 0;
     env.wait_cycles(600);
+
+    // Block 0 after that reset carries zeros in place of the dropped words
+    if (dropped) begin
+      if (env.tx.checked_blocks == checked) env.fail("no block was compared after the transmit reset");
+      else if (env.tx.bit_errors == bit_errors) imt_cover::hit("first_access_tx_discard");
+      else env.fail("the line differs from the model after the transmit reset that dropped its first word");
+    end
     require("reset_apb_in_traffic");
     require("reset_rx_in_traffic");
     require("reset_tx_in_traffic");
     require("align_write_in_hold");
+    require("first_access_apb");
+    require("first_access_rx");
+    require("first_access_tx");
+    require("first_access_tx_discard");
     env.check_counters();
   endtask
 
