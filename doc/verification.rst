@@ -404,9 +404,15 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        model decides what is framed and flagged, and it must frame the block
        at the next marker one block on.
    * - top_resets
-     - Each reset alone in traffic, a register read timed to complete in
-       cycle j + 2 after presetn is sampled high in cycle j, and a transmit
-       reset that leaves word 0 held while ALIGN is written
+     - Each reset alone in traffic, with an access in cycle j + 2 after the
+       pin is sampled high in cycle j. After presetn a register read must
+       complete in that cycle. After rx_rst_n the words of cycles j + 1 and
+       j + 2 carry 3 and 5 erase flags, and ERASE_FLAGS must rise by exactly
+       5. After tx_rst_n, tx_in_ready must be low in cycle j + 1 and high in
+       cycle j + 2, where word 0 with ``tx_in_sob`` is taken and must open
+       block 0 on the coded stream. A second transmit reset presents a word
+       without ``tx_in_sob`` in its first cycle, which must be taken and
+       dropped, and leaves the next word 0 held while ALIGN is written.
    * - top_regs
      - Reset values, read-back, ``pslverr``, W1C, mask and ``irq``,
        snapshots and clear against the model
@@ -562,6 +568,8 @@ parentheses, or not at all where no number is given.
    * - reset_rx_in_traffic, reset_tx_in_traffic
      - top_resets
    * - align_write_in_hold
+     - top_resets
+   * - first_access_apb, first_access_rx, first_access_tx, first_access_tx_discard
      - top_resets
    * - counter_checked
      - top_regs
