@@ -313,14 +313,14 @@ top_random also builds and runs in Verilator with the options of the
 coverage script plus ``--coverage-user``, which the covergroups need::
 
     verilator --binary --timing --assert --coverage-line --coverage-user \
-      --unroll-count 1024 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
       --top-module tb_top -f dv/flists/top_random.f -Mdir BUILD/obj -o tb_top -j 2 \
       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
     BUILD/obj/tb_top +verilator+seed+1 +seed=1 +test=top_random \
       +verilator+error+limit+100 +verilator+coverage+file+BUILD/coverage.dat
 
-The lower optimization levels cut the build to about 15 minutes on the
-shared machine. Seed 1 passed in Verilator with 23 blocks out, 15 crossings
+The lower optimization levels keep the build to a few minutes (chapter
+Coverage, section Build time). Seed 1 passed in Verilator with 23 blocks out, 15 crossings
 in their cycle and 4,952 cycles in 19 s of wall time. Its stimulus differs
 from the same seed in the simulator, because the two solvers draw
 differently. The covergroup bins also appear in the coverage data file, and
