@@ -320,7 +320,17 @@ Beyond the code's distance, erasures and a few wrong signs together can still
 tie or favour a wrong codeword. For example, one burst that erases 12 of the
 16 positions of a weight-16 codeword, with 2 of the other 4 signs wrong,
 leaves both codewords equally likely, and such a block can be decoded wrong
-and reported clean. This is a limit of the code, not of the decoder.
+and reported clean.
+
+Note that the decoder can also settle on a wrong codeword when the channel
+favours the sent one. A burst that wipes two whole rows leaves every column
+with 2 erased positions, so the column code can then only detect an error.
+In noise, a few weak wrong signs on a rectangle of 4 columns can then lead
+the iterations to a weight-16 neighbour, and the block is reported clean. One
+such block was seen at 5.25 dB with 280 erased positions and 4 wrong signs of
+magnitude 1 or 2. The rules above do not flag it. A column rule at depth 2
+(4 columns with 2 or more erased positions each) would flag it, and every
+burst of more than about 131 positions with it.
 
 Pass tables
 ~~~~~~~~~~~
