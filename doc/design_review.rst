@@ -190,3 +190,17 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        which is far larger than the counters. The specification states that
        the rule is a necessary condition only.
      - ``cond``, ``top_erase_cols``
+   * - R4-4
+     - A noisy block (5.25 dB) with one erasure burst of 252 bits, whose
+       erase flags wipe rows 120 and 121, and 4 weak wrong signs on a
+       rectangle of rows 1 and 112 at columns 29 and 46. Every column holds 2
+       erased positions, so the column code can only detect an error, and the
+       iterations settle on the weight-16 codeword on rows 1, 34, 112 and 121
+       at columns 13, 29, 46 and 91, reported clean. The channel favours the
+       sent block.
+     - High
+     - None yet. A column rule at depth 2 (4 columns with 2 or more erased
+       positions each) would flag it, together with every burst of more than
+       about 131 positions. It is listed among the known issues.
+     - ``top_random_long`` seed 1 in the Verilator draw of ``make coverage``
+       (a known failure)
