@@ -80,6 +80,11 @@ class imt_random_test;
 
       // Force one table write on a missed marker in the second half, so the cross does not rest on the draw
       if (!miss_table_drawn && expect_locked && i >= blocks / 2 && i + 1 < blocks) begin
+        // Drop the mode weights, because Verilator resolves a dist before the inline constraints
+        t.cross_weight_c.constraint_mode(0);
+        t.slip_weight_c.constraint_mode(0);
+        t.marker_weight_c.constraint_mode(0);
+        t.cross_group_c.constraint_mode(0);
         if (!t.randomize() with {
               cross_mode == CROSS_MISS;
               cross_group == GROUP_TABLE;
