@@ -8,10 +8,10 @@ constant latency. The RTL is hand-written Verilog-2005 and the testbenches
 are SystemVerilog.
 
 This is the release candidate of version 1.0. Every feature is built, the full
-design meets 400 MHz in synthesis, and every unit passes layout. It is not yet
-a release, because two known issues below can report a wrong block as clean:
-several erasure bursts that together stay under ERASE_LIMIT, and pass tables
-far above their reset values.
+design meets 400 MHz in synthesis, and every unit passes layout with its
+routed netlist proved equal to the RTL. It is not yet a release, because one
+known issue below can report a wrong block as clean: a noisy block with one
+erasure burst that wipes two rows.
 
 ```
  rx_in (160 LLRs) --> framer --> conditioner --> input buffer (SRAM)
@@ -39,9 +39,12 @@ far above their reset values.
   in a row is more than FAIL_DIST bits off.
 - Symmetric requantization, erasure flags per 20 lanes, per-block mean that
   sets the next block's clip bound and beta scale, and a low-confidence flag
-  for weak or heavily erased blocks.
+  for weak blocks, heavily erased blocks and blocks whose erasures could hold
+  a codeword (4 or more columns with 4 or more erased positions each).
 - Eight 16-stage SISO lanes shared by two decoding contexts, six half
-  iterations per block, early termination on a product codeword.
+  iterations per block, early termination on a product codeword. A position
+  that no test pattern reaches and that holds no reliability gets no beta, so
+  raised pass tables cannot pull an erased line onto a wrong codeword.
 - Constant release 316 cycles after a block's last input bit, 419 cycles at
   most from its first bit.
 - Transmit path that encodes two rows per cycle and keeps the payload source
@@ -114,13 +117,16 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
 | Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
-| Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.051 dB for the RTL (4.219 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
-| The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.034 dB (4.202 dB) | `make accuracy` |
+| Clean blocks with one erasure burst of 100 to 256 bits and pass tables far above their reset values | zero output errors | 30 of 30 blocks exact at five table sets up to alpha 24 and beta 31 | `make test` (top_tables) |
+| The same on the bit-exact model | no wrong codeword | 0 in 150 blocks at the reset tables and 0 in 40 blocks at each of 25 flat tables | `make pycheck` |
+| Blocks whose erasure bursts, under ERASE_LIMIT, cover a weight-16 codeword | never clean (interface specification, "Low confidence") | every such block low-confidence and none clean, 30 blocks at 20 start lanes | `make test` (top_erase_cols) |
+| Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
+| The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.032 dB (4.199 dB) | `make accuracy` |
 | All-zero payload from every one of the 128 start rows | true phase within three drops | every row, at most three drops | `make test` (top_zero_rows0 to 7) |
-| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +54.0 ps, 2,824,506 cells, 646,465 flops, 428,118 um² | `make synth` |
-| Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps, worst hold +0.3 ps (BC) | `make pnr` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +154.1 ps, TNS 0, 2,842,840 cells, 654,536 flops, 431,737 um² (run 7) | `make synth` |
+| Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +0.8 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the conditioner and SISO lane again on the release RTL (11 minutes) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
-| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (92 s and 57 s, 4.0 GB) | `make gate` |
+| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (42 s and 44 s, 4.0 GB), on the netlist of run 7 | `make gate` |
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
@@ -132,10 +138,9 @@ made on a shared 8-core machine, so their times are upper bounds.
 
 | Item | Reason |
 |---|---|
-| Wrong clean block with raised pass tables | A position without a competitor gets the full beta even on a line that an erasure burst wiped, so tables far above their reset values can pull a block with one burst onto a wrong codeword that is reported clean. `top_random_long` draws such tables and fails (listed in `dv/known_failures.list`). The reset tables gave no such block in 150 trials, flat tables with alpha_m x beta_m of 160 or more gave up to 22 in 40 (`dv/py/table_margin.py`). The specification states the limit in "Pass tables". A lane rule that withholds beta on wiped lines is not built. |
-| Wrong clean block under several erasure bursts | ERASE_LIMIT (reset 280) flags a block with more erasure than one 256-bit burst. Several smaller bursts that erase 4 rows at 4 common columns and cover a weight-16 codeword can still be decoded to the wrong codeword and reported clean. This was found by reasoning after `top_random_long` hit it with 420 erased positions. No test reaches it under the new limit. |
+| Wrong clean block under noise with two erased rows | A burst that wipes two whole rows leaves every column with 2 erased positions, so the column code can only detect an error. In noise a few weak wrong signs on 4 columns can then lead the iterations to a weight-16 neighbour of the sent block, which is reported clean although the channel favours the sent block. `top_random_long` seed 1 hits one such block (5.25 dB, 280 erased positions) in the Verilator draw of `make coverage` and is listed in `dv/known_failures.list`; the simulator's draw of the same seed passes. A column rule at depth 2 (4 columns with 2 or more erased positions each) would flag these blocks, and with them every burst of more than about 131 positions; it is not built. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
 | Coverage not in CI | The Verilator failures of the `blk_buf` and `iter_ctl` testbenches were testbench races and are fixed, and `top_resets` passes in Verilator. One `make coverage` call, on an earlier commit of the candidate, met the 90% targets of every unit but failed on the cover point `reset_tx_in_traffic`, which the test plan requires of `top_review` and that test does not reach. It took 59 minutes on 2 jobs, with testbench builds of up to 27 minutes, so it is not in CI, and it was not repeated on the release RTL (`doc/coverage.rst`). |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
-| Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. `make pnr` was run unit by unit with its per-unit step, not in one call. |
+| Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
