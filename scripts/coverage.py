@@ -411,8 +411,12 @@ def required_points(doc):
                 names.extend(f"{span.group(1)}{n}" for n in range(int(span.group(2)), int(span.group(4)) + 1))
             else:
                 names.append(test.strip())
+        # Split off a minimum count in parentheses, such as low_conf_cols (9)
         for point in re.split(r",\s*", points.strip()):
-            required.append((point, names))
+            match = re.fullmatch(r"([\w.]+)\s*(?:\((\d+)[^)]*\))?", point.strip())
+            if not match:
+                raise SystemExit(f"coverage: cannot read the cover point '{point}' of the test plan")
+            required.append((match.group(1), int(match.group(2) or 1), names))
     return required
 
 
@@ -607,14 +611,14 @@ def main():
             counts[name] = max(counts.get(name, 0), count)
     top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
     cover_rows = []
-    for point, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
+    for point, minimum, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
         for test in tests:
             if test not in listed:
                 problems.append(f"cover point {point} is required by {test}, which is not in the test list")
                 continue
             if test in cover_by_test:
                 count = cover_by_test[test].get(point, 0)
-                state = "hit" if count else "MISS"
+                state = "hit" if count >= minimum else "MISS"
             elif test in known_failed:
                 count, state = "-", "known failure"
             elif test in failed:
