@@ -202,20 +202,20 @@ Testbench code in ``dv/`` is not measured.
 Results
 -------
 
-One call of ``make coverage`` with ``JOBS=4`` and the default of 4 threads a
-build ran on commit 550e93b, which holds main at da46fba, on the shared
-8-core machine at a load average of 3 to 9. It took 1,387 s, and no process
-of it passed 1,096 MB.
+The coverage step of one ``.ci/run`` on a clean clone of commit dc67f92
+(``make coverage`` with ``JOBS=8`` and 4 threads a build, on the 8-core
+machine with no other work) took 681 s, and no process of it passed
+1,253 MB. Of its 47 runs, 46 passed and were merged. ``top_random_long``
+seed 1 failed as its known issue (``dv/known_failures.list``): in Verilator's
+random draw a noisy block with one erasure burst that wipes two rows decodes
+to a weight-16 neighbour and is reported clean, by the design and the model
+alike. Its data and cover points are left out.
 
-The call failed on three runs that pass in the simulator, because Verilator
-draws other random streams. ``top_random`` seed 2 did not hit the bin
-``erase_lock_write.flagged.miss.table_write`` that it requires, and
-``top_fail_dist`` did not hit ``quality_within_dist``. ``top_random_long``
-reported a block clean whose payload was never sent, and the model agreed,
-so the wrong clean flag of the known issues still occurs on this stream. The
-other 42 runs passed and were merged, and every cover point required of
-them was hit. The points required of the three failed tests alone were not
-collected.
+That call failed, because the script read the minimum counts in parentheses
+after some cover points of the test plan as part of their names. With the
+script fixed to read them, ``--report-only`` on the same runs found every
+required cover point hit at its count and passed. The figures below are
+from that report.
 
 .. list-table::
    :header-rows: 1
@@ -279,40 +279,35 @@ which the two-bit register never reaches with its three states.
      - Build (s)
    * - tb_top
      - 879
-     - 221
+     - 232
    * - tb_siso
      - 758
-     - 241
+     - 201
    * - tb_framer
      - 807
-     - 153
+     - 121
    * - tb_out
      - 472
-     - 41
+     - 33
    * - tb_blk_buf
      - 342
-     - 37
+     - 31
    * - tb_cond
      - 1,614
-     - 38
+     - 30
    * - tb_tx
      - 93
-     - 21
+     - 17
    * - tb_iter_ctl
      - 80
-     - 26
+     - 18
    * - tb_regs
      - 52
-     - 21
+     - 15
 
-The older call built on 2 threads at a load average of 20 to 38, and this
-call on 4 threads, one build at a time, so the columns differ in more than
-the unrolling. The longest runs were the three ``framer`` runs (178 to 205 s)
-and ``top_zero_rows0`` to ``top_zero_rows7`` and ``top_zero_mag4`` (87 to
-127 s each). Replaying these build and run times through the script's
-schedule gives about 780 s on 8 jobs with 4 threads a build, if a build
-takes half the time on twice the threads. That figure is an estimate and was
-not measured.
+The older call built on 2 threads at a load average of 20 to 38, and the CI
+call on 4 threads a build with two builds at a time on an idle machine, so the
+columns differ in more than the unrolling.
 
 Cover points
 ------------
@@ -320,6 +315,7 @@ Cover points
 The top-level tests print every cover point they hit as ``cover NAME: COUNT``.
 The script collects them from the passing runs and checks each point against
 the tests that require it in the chapter Verification plan, section Cover
-points. A test with several seeds hits a point when any of its passing seeds
-does, and the report gives the largest count of its seeds. A test named there
-that is not in ``dv/tests.list`` fails the call.
+points. A number in parentheses after a point is the least count that the
+test must reach. A test with several seeds hits a point when any of its
+passing seeds does, and the report gives the largest count of its seeds. A
+test named there that is not in ``dv/tests.list`` fails the call.
