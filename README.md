@@ -130,9 +130,9 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
-| Line and branch coverage | 90% per unit | on an earlier commit of the candidate: every unit 97.9% or more of lines and 97.8% or more of branches, 99.9% and 99.4% in all; one cover point missed | `make coverage` |
-| Simulation speed, full design | | 620 to 810 cycles/s with compile (206,249 cycles in 255 s and 331 s in two CI runs) | `make test` (top_long) |
-| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 27 minutes (1,595 s for `.ci/run` on a clean clone with an empty HOME, 8 cores); the equivalence proofs of the mutants take the longest | `make ci` |
+| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.5% or more of lines and branches, 99.9% and 99.4% in all, every required cover point hit; 46 of 47 runs merged, `top_random_long` a known failure in Verilator (see the known issues) | `make coverage` (in `make ci`, 681 s on 8 cores) |
+| Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
+| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 38 minutes (2,260 s for `.ci/run` on a clean clone with an empty HOME, 8 cores, coverage included); the half-hour aim is not met. That run failed only in its last step on reading the test plan's minimum cover-point counts, which was fixed after it and checked on its runs with `--report-only` | `make ci` |
 
 ## Known issues
 
@@ -140,7 +140,6 @@ made on a shared 8-core machine, so their times are upper bounds.
 |---|---|
 | Wrong clean block under noise with two erased rows | A burst that wipes two whole rows leaves every column with 2 erased positions, so the column code can only detect an error. In noise a few weak wrong signs on 4 columns can then lead the iterations to a weight-16 neighbour of the sent block, which is reported clean although the channel favours the sent block. `top_random_long` seed 1 hits one such block (5.25 dB, 280 erased positions) in the Verilator draw of `make coverage` and is listed in `dv/known_failures.list`; the simulator's draw of the same seed passes. A column rule at depth 2 (4 columns with 2 or more erased positions each) would flag these blocks, and with them every burst of more than about 131 positions; it is not built. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
-| Coverage not in CI | The Verilator failures of the `blk_buf` and `iter_ctl` testbenches were testbench races and are fixed, and `top_resets` passes in Verilator. One `make coverage` call, on an earlier commit of the candidate, met the 90% targets of every unit but failed on the cover point `reset_tx_in_traffic`, which the test plan requires of `top_review` and that test does not reach. It took 59 minutes on 2 jobs, with testbench builds of up to 27 minutes, so it is not in CI, and it was not repeated on the release RTL (`doc/coverage.rst`). |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
