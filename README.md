@@ -94,16 +94,18 @@ make ci
 ```
 
 It runs `make lint` (Verilator, slang and the Verible format check),
-`make test`, `make pycheck` (the galois checks and the quality-drop margin),
-`make elab`, `make formal` and `make mutants` (with `make equiv` first), and
-`.ci/run` installs what they need first. `make test` prints one line per test
+`make test`, `make pycheck` (the galois checks, the quality-drop margin and
+the erasure-burst table margin), `make elab`, `make formal`, `make mutants`
+(with `make equiv` first) and `make coverage` (Verilator line and branch
+coverage with the test plan's cover points), and `.ci/run` installs what
+they need first. `make test` prints one line per test
 and a closing `N passed, N failed` line. Tests listed in
 `dv/known_failures.list` are reported as known and do not fail the run.
 
 These targets run outside CI: `make synth` (full design), `make pnr` (layout
 of every unit with the routed-netlist proofs), `make gate` (gate-level
-top-level test and start from X on the `make synth` netlist), `make coverage`,
-`make accuracy` and `make accuracy-rtl`.
+top-level test and start from X on the `make synth` netlist), `make accuracy`
+and `make accuracy-rtl`.
 
 ## Measured results
 
