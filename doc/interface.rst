@@ -304,33 +304,29 @@ Low confidence
 
 A block is low-confidence when the mean of its conditioned LLR magnitudes is
 below FLOOR, when more of its positions were erased than ERASE_LIMIT, or when
-at least 4 of its 128 columns hold 4 or more erased positions each. Such a
-block is never clean. The default ERASE_LIMIT of 280 is the largest number of
+at least 4 of its 128 columns hold 2 or more erased positions each. Such a
+block is never clean, and its payload and the other status bits are output as
+for any other block. The default ERASE_LIMIT of 280 is the largest number of
 positions that one erasure burst of 256 bits can erase, because an erase flag
-covers 20 whole lanes. The column rule catches several smaller bursts that
-erase 4 rows at 4 common columns. When these 16 positions carry a codeword of
-weight 16, the decoder cannot tell the two codewords apart. Every nonzero
-codeword of the product code has at least 4 columns of weight 4 or more, so
-any erasure pattern that can hold a codeword sets the column rule. The rule
-is a necessary condition only, and it also flags some blocks whose erasures
-hold no codeword and that decode correctly. One run of up to 384 consecutive
-erased positions never sets it.
+covers 20 whole lanes.
 
-Beyond the code's distance, erasures and a few wrong signs together can still
-tie or favour a wrong codeword. For example, one burst that erases 12 of the
-16 positions of a weight-16 codeword, with 2 of the other 4 signs wrong,
-leaves both codewords equally likely, and such a block can be decoded wrong
-and reported clean.
+The column rule flags a block whose erasures leave the column code unable to
+correct. Every nonzero codeword of the product code has at least 4 columns of
+weight 4 or more, and a codeword of weight 16 has exactly 4 rows at 4 columns.
+When 4 columns hold 2 erased positions each, 8 of the 16 positions of such a
+codeword can be erased. In noise, a few weak wrong signs among the other 8
+can then lead the iterations to that neighbour of the sent block, which would
+be reported clean. A burst that wipes two whole rows does this, with 2 erased
+positions in every column.
 
-Note that the decoder can also settle on a wrong codeword when the channel
-favours the sent one. A burst that wipes two whole rows leaves every column
-with 2 erased positions, so the column code can then only detect an error.
-In noise, a few weak wrong signs on a rectangle of 4 columns can then lead
-the iterations to a weight-16 neighbour, and the block is reported clean. One
-such block was seen at 5.25 dB with 280 erased positions and 4 wrong signs of
-magnitude 1 or 2. The rules above do not flag it. A column rule at depth 2
-(4 columns with 2 or more erased positions each) would flag it, and every
-burst of more than about 131 positions with it.
+One run of consecutive erased positions sets the column rule exactly when it
+is longer than 131 positions. A block with one burst of 7 or more whole erase
+flags (140 positions or more) is therefore low-confidence even when it decodes
+correctly, while a burst of up to 6 flags (120 positions) leaves it clean. The
+rule is a necessary condition only. Erasures and wrong signs together can
+still favour a wrong codeword, as any wrong signs can in a block without
+erasures, but the erasures under the rules above cover at most 7 of the 16
+positions of any weight-16 codeword when they form one run.
 
 Pass tables
 ~~~~~~~~~~~
@@ -373,7 +369,7 @@ Status word
    * - 4
      - low_confidence
      - Block mean below FLOOR, erased positions above ERASE_LIMIT, or at
-       least 4 columns with 4 or more erased positions each (section Low
+       least 4 columns with 2 or more erased positions each (section Low
        confidence)
    * - 5
      - align_error

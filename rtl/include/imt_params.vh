@@ -38,7 +38,7 @@ localparam integer IMT_MEAN_W         = 4;
 localparam integer IMT_MEAN_ENTRIES   = 16;
 localparam integer IMT_MAG_SUM_W      = 18;
 localparam integer IMT_ERASED_CNT_W   = 15;
-localparam integer IMT_ERASE_COL_DEPTH = 4;
+localparam integer IMT_ERASE_COL_DEPTH = 2;
 localparam integer IMT_ERASE_COL_COUNT = 4;
 
 // SISO and schedule
