@@ -127,22 +127,36 @@ def draw(args):
     print(f"table holds {len(rows)} mutants")
 
 
-def patch_line(root, row):
+def old_text_places(root, row):
+    """Line numbers of the file that hold the row's old text."""
     path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [i + 1 for i, text in enumerate(handle) if text.strip() == row["old"]]
+
+
+def patch_line(root, row):
+    """Apply the row to the copy under root and return the line changed, or a reason."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return "LINE_GONE"
     with open(path) as handle:
         lines = handle.readlines()
-    # Follow the line if edits above it moved it, and give up only when its text is gone
+    # Follow the line if edits above it moved it, but never guess among several copies of its text
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
         places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
         if not places:
-            return False
-        number = min(places, key=lambda place: abs(place - number))
+            return "LINE_GONE"
+        if len(places) > 1:
+            return "LINE_AMBIGUOUS"
+        number = places[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    return True
+    return number
 
 
 def apply_copy(row, work):
@@ -156,12 +170,13 @@ def apply_copy(row, work):
 
 def run_row(row, runner, build):
     work = os.path.join(build, "mutants", row["id"])
-    if not apply_copy(row, work):
-        return row, "LINE_GONE"
+    applied = apply_copy(row, work)
+    if isinstance(applied, str):
+        return row, applied, None
     proc = subprocess.run([os.path.join(ROOT, runner), work, row["test"]],
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     verdict = proc.stdout.strip().splitlines()[-1] if proc.stdout.strip() else "NO_RESULT"
-    return row, verdict.split()[0]
+    return row, verdict.split()[0], applied
 
 
 def read_notes(path):
@@ -204,8 +219,10 @@ def run(args):
         print(f"mutants: {len(bugs)} deliberate test bugs from {', '.join(args.bugs)}")
     counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "undecided", "other"), 0)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), rows):
+        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), rows):
             note = ""
+            if applied is not None and str(applied) != row["line"]:
+                print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
             if verdict == "KILLED":
                 counts["killed"] += 1
             elif verdict == "SURVIVED" and row["id"] in equivalent:
@@ -230,7 +247,9 @@ def run(args):
     # A test bug must be caught by its test: no proof or waiver stands in for that
     missed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_row(r, args.runner, build), bugs):
+        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), bugs):
+            if applied is not None and str(applied) != row["line"]:
+                print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
             caught = verdict == "KILLED"
             missed += not caught
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
@@ -263,9 +282,13 @@ def equiv(args):
             print(f"{ident} ERROR no row or no proof")
             failed += 1
             continue
-        if not patch_line(os.path.join(work, "gate"), rows[ident]):
-            print(f"{ident} LINE_GONE")
+        applied = patch_line(os.path.join(work, "gate"), rows[ident])
+        if isinstance(applied, str):
+            print(f"{ident} {applied}")
+            failed += applied == "LINE_AMBIGUOUS"
             continue
+        if str(applied) != rows[ident]["line"]:
+            print(f"{ident} stale line {rows[ident]['line']}, old text applied at line {applied}")
         for name in os.listdir(os.path.dirname(source)):
             if name.endswith((".eqy", ".sby", ".sv", ".v")):
                 shutil.copy(os.path.join(os.path.dirname(source), name), work)
@@ -294,6 +317,56 @@ def equiv(args):
     return 1 if failed else 0
 
 
+def check_lines(args):
+    """Compare each row's line number with the lines that hold its old text."""
+    stale = ambiguous = gone = moved = 0
+    for table in args.table:
+        print(f"check-lines: {table}")
+        # Keep the table's own line endings, which the csv writer makes CRLF
+        with open(table, newline="") as handle:
+            text = handle.read().splitlines(keepends=True)
+        header = text[0].rstrip("\r\n").split("\t")
+        line_column = header.index("line")
+        for index, raw in enumerate(text[1:], 1):
+            if not raw.strip():
+                continue
+            body = raw.rstrip("\r\n")
+            ending = raw[len(body):]
+            fields = body.split("\t")
+            row = dict(zip(header, fields))
+            places = old_text_places(ROOT, row)
+            where = ", ".join(str(place) for place in places)
+
+            # Report a text that is gone or not unique, because its line number cannot be refreshed
+            if not places:
+                print(f"{row['id']} GONE old text not in {row['file']}")
+                gone += 1
+                continue
+            if len(places) > 1:
+                state = "at the table's line" if int(row["line"]) in places else "not at the table's line"
+                print(f"{row['id']} AMBIGUOUS old text on lines {where} of {row['file']}, {state} {row['line']}")
+                ambiguous += 1
+                continue
+            if str(places[0]) == row["line"]:
+                print(f"{row['id']} ok {row['file']}:{row['line']}")
+                continue
+
+            # Refresh a moved line in place and keep every other byte of the row
+            if args.update:
+                fields[line_column] = str(places[0])
+                text[index] = "\t".join(fields) + ending
+                print(f"{row['id']} MOVED {row['file']}:{row['line']} to line {places[0]}, updated")
+                moved += 1
+            else:
+                print(f"{row['id']} STALE {row['file']}:{row['line']}, old text on line {places[0]}")
+                stale += 1
+        if args.update and moved:
+            with open(table, "w", newline="") as handle:
+                handle.writelines(text)
+    print(f"check-lines: {moved} updated, {stale} stale, {ambiguous} ambiguous, {gone} gone")
+    return 1 if stale or ambiguous or gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -318,8 +391,12 @@ def main():
     e.add_argument("--equivalent", default=EQUIVALENT)
     e.add_argument("--ids", help="comma-separated ids, all listed ones if omitted")
     e.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    c = sub.add_parser("check-lines", help="fail on a row whose line does not hold its old text")
+    c.add_argument("--table", action="append", required=True, help="table to check; may repeat")
+    c.add_argument("--update", action="store_true",
+                   help="rewrite the line number of a row whose old text moved and is unique")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
+    return {"draw": draw, "run": run, "equiv": equiv, "check-lines": check_lines}[args.command](args)
 
 
 if __name__ == "__main__":
