@@ -111,6 +111,8 @@ module tb_cond;
   int          m_column [COLUMNS];
   longint      m_next;
   int          m_full_log [$];
+  bit          m_cut_start;
+  int          quad_blocks = 0;
   bit          m_flag_log [$];
 
   // Stimulus controls
@@ -125,6 +127,8 @@ module tb_cond;
   bit          erase_planned;
   bit          erase_plan [longint];
   int          start_lanes [] = '{0, 37, 90, 159};
+  int          run_starts [] = '{0, 40, 100, 140};
+  int          split_runs [][2] = '{'{131, 129}, '{132, 128}, '{128, 132}, '{129, 131}, '{132, 148}};
 
   function automatic void fail(string what);
     errors++;
@@ -217,8 +221,14 @@ module tb_cond;
       longint erased_total = m_erased + erased_end;
       int mean = total >> 14;
       int full = 0;
+      bit cut_end = frm_erase[eob_lane / GROUP] && eob_lane % GROUP != GROUP - 1;
       if (m_next + eob_lane != BLOCK - 1) fail($sformatf("model places the block end at %0d", m_next + eob_lane));
       for (int c = 0; c < COLUMNS; c++) if (m_column[c] + column_end[c] >= IMT_ERASE_COL_DEPTH) full++;
+      // Erased groups that no block boundary cuts fill whole sets of 4 columns
+      if (!m_cut_start && !cut_end) begin
+        quad_blocks += full > 0;
+        if (full % 4 != 0) fail($sformatf("%0d erasure-full columns without a cut group", full));
+      end
       e.low_conf = mean < m_floor || erased_total > m_limit || full >= IMT_ERASE_COL_COUNT;
       m_full_log.push_back(full);
       m_flag_log.push_back(e.low_conf);
@@ -241,6 +251,7 @@ module tb_cond;
       m_erased = erased_start;
       m_column = column_start;
       m_next = LANES - sob_lane;
+      m_cut_start = frm_erase[sob_lane / GROUP] && sob_lane % GROUP != 0;
       m_gain = cfg_gain;
       m_floor = cfg_floor;
       m_limit = cfg_erase_limit;
@@ -385,8 +396,10 @@ module tb_cond;
       else if (depth[c] > deepest) deepest = depth[c];
   endfunction
 
-  // Add four groups, three at one column and one shifted, until the block has wanted_full erasure-full columns
-  function automatic bit plan_four_rows(longint start, int wanted_full);
+  // Add one group for each erased position of a full column, in other rows and near one column, until
+  // the block has wanted_full erasure-full columns. Rows 5 apart would keep the groups 20 columns
+  // apart, so the row step is random.
+  function automatic bit plan_stacked(longint start, int wanted_full);
     bit saved [longint] = erase_plan;
     for (int attempt = 0; attempt < 5000; attempt++) begin
       int row = $urandom_range(1, 100);
@@ -395,8 +408,9 @@ module tb_cond;
       int deepest;
       int erased;
       erase_plan = saved;
-      for (int k = 0; k < 3; k++) erase_at(start, row + 5 * k, column);
-      erase_at(start, $urandom_range(1, 126), column + $urandom_range(0, 38) - 19);
+      erase_at(start, row, column);
+      for (int k = 1; k < IMT_ERASE_COL_DEPTH; k++)
+        erase_at(start, row + k * $urandom_range(1, 9), column + $urandom_range(0, 32) - 16);
       plan_profile(start, full, deepest, erased);
       if (full == wanted_full) return 1;
     end
@@ -404,7 +418,7 @@ module tb_cond;
     return 0;
   endfunction
 
-  // Add groups at an edge column of the edge row and of three other rows, so that as many columns
+  // Add groups at an edge column of the edge row and near it in other rows, so that as many columns
   // as possible up to most are erasure-full and another column holds one erasure less. The block
   // start fixes which counts the 20-lane groups can reach, so fewer are tried in turn.
   function automatic int plan_edge_column(longint start, bit last, int most);
@@ -416,7 +430,8 @@ module tb_cond;
         int erased;
         erase_plan = saved;
         erase_at(start, last ? 127 : 0, last ? 127 : 0);
-        for (int k = 0; k < 3; k++) erase_at(start, $urandom_range(1, 120), last ? 127 : 0);
+        for (int k = 1; k < IMT_ERASE_COL_DEPTH; k++)
+          erase_at(start, $urandom_range(1, 120), last ? 127 - $urandom_range(0, 19) : $urandom_range(0, 19));
         plan_profile(start, full, deepest, erased);
         if (full == wanted && deepest == IMT_ERASE_COL_DEPTH - 1) return full;
       end
@@ -424,9 +439,16 @@ module tb_cond;
     return -1;
   endfunction
 
-  // Add a run of groups that covers block bits first..last
+  // Add a run of groups that covers block bits first..last, and check that the groups erase exactly
+  // those bits of the block
   function automatic void plan_run(longint start, int first, int last);
+    int full;
+    int deepest;
+    int erased;
+    int wanted = (last < BLOCK - 1 ? last : BLOCK - 1) - (first > 0 ? first : 0) + 1;
     for (longint p = start + first; p <= start + last; p++) erase_plan[p / GROUP] = 1;
+    plan_profile(start, full, deepest, erased);
+    if (erased != wanted) fail($sformatf("run %0d..%0d of the block at %0d erases %0d bits", first, last, start, erased));
   endfunction
 
   // Send the planned blocks and check that the model saw the planned columns and flags
@@ -568,10 +590,10 @@ module tb_cond;
     foreach (start_lanes[i]) begin
       int first_gap = start_lanes[i];
       longint next = first_gap + BLOCK;
-      // Four columns of four in the first block and fewer in the second, which starts inside an
+      // Four full columns in the first block and fewer in the second, which starts inside an
       // erased group, so the word between them is erased on both sides of the boundary
       erase_at(next, 0, 0);
-      if (!plan_four_rows(first_gap, IMT_ERASE_COL_COUNT)) fail("no plan with four erasure-full columns");
+      if (!plan_stacked(first_gap, IMT_ERASE_COL_COUNT)) fail("no plan with four erasure-full columns");
       if (plan_edge_column(next, 0, IMT_ERASE_COL_COUNT - 1) < 0) fail("no plan below the column count");
       send_planned($sformatf("four then fewer full columns, first block at lane %0d", first_gap), 2, first_gap,
                    '{1'b1, 1'b0});
@@ -579,7 +601,7 @@ module tb_cond;
 
     // One column short of the count, with erasures in the first and last word. Three full columns
     // need a block start of 3 modulo 4 that does not put a group boundary at column 127.
-    start_run("three erasure-full columns and one column of three");
+    start_run("three erasure-full columns beside columns of one");
     cfg_floor = 0;
     cfg_erase_limit = 15'd16384;
     erase_at(35, 0, 60);
@@ -587,29 +609,64 @@ module tb_cond;
       fail("no plan with three erasure-full columns");
     send_planned("three full columns, block at lane 35", 1, 35, '{1'b0});
 
-    // Single runs of erasures with the limit raised above them
+    // A run of n erased bits fills n - 128 columns, so runs of 131 and 132 bits sit on either side of
+    // the count. Whole groups make such runs only where the block start or end cuts a group, which
+    // fixes the block start modulo 20.
     start_run("single erasure runs against the column rule");
     cfg_floor = 0;
     cfg_erase_limit = 15'd1000;
+    foreach (run_starts[i]) begin
+      int lane = run_starts[i];
+      plan_run(lane + 9, 0, 130);
+      send_planned($sformatf("run of 131 at the block start, block at lane %0d", lane + 9), 1, lane + 9, '{1'b0});
+      plan_run(lane + 8, 0, 131);
+      send_planned($sformatf("run of 132 at the block start, block at lane %0d", lane + 8), 1, lane + 8, '{1'b1});
+      plan_run(lane + 7, BLOCK - 131, BLOCK + 40);
+      send_planned($sformatf("run of 131 at the block end, block at lane %0d", lane + 7), 1, lane + 7, '{1'b0});
+      plan_run(lane + 8, BLOCK - 132, BLOCK + 40);
+      send_planned($sformatf("run of 132 at the block end, block at lane %0d", lane + 8), 1, lane + 8, '{1'b1});
+    end
+
+    // One run across the boundary of two blocks in a row. The two parts add up to whole groups, so
+    // the boundary lies at the length of the first part modulo 20.
+    foreach (split_runs[i]) begin
+      int head = split_runs[i][0];
+      int tail = split_runs[i][1];
+      int first_gap = (head + 16 * GROUP - BLOCK % GROUP) % GROUP + GROUP;
+      int full;
+      int deepest;
+      int erased;
+      plan_run(first_gap, BLOCK - head, BLOCK + tail - 1);
+      plan_profile(first_gap + BLOCK, full, deepest, erased);
+      if (erased != tail) fail($sformatf("split run leaves %0d bits in the second block, %0d planned", erased, tail));
+      send_planned($sformatf("run of %0d then %0d across a block boundary", head, tail), 2, first_gap,
+                   '{head > 131, tail > 131});
+    end
+
+    // Runs of whole groups inside the block and runs longer than a row at each end
+    plan_run(20, 6000, 6119);
+    send_planned("run of 120 inside the block", 1, 20, '{1'b0});
+    plan_run(20, 6000, 6139);
+    send_planned("run of 140 inside the block", 1, 20, '{1'b1});
     plan_run(40, BLOCK - 384, BLOCK - 1);
-    send_planned("run of 384 at the block end", 1, 40, '{1'b0});
+    send_planned("run of 384 at the block end", 1, 40, '{1'b1});
     plan_run(76, 0, 383);
-    send_planned("run of 384 at the block start", 1, 76, '{1'b0});
+    send_planned("run of 384 at the block start", 1, 76, '{1'b1});
     plan_run(20, 6000, 6399);
     send_planned("run of 400 inside the block", 1, 20, '{1'b1});
 
     // Erased count at the limit with the column rule silent
     start_run("single run against the limit");
     cfg_floor = 0;
-    cfg_erase_limit = 15'd384;
-    plan_run(40, BLOCK - 384, BLOCK - 1);
-    send_planned("run of 384 at a limit of 384", 1, 40, '{1'b0});
-    cfg_erase_limit = 15'd383;
-    plan_run(40, BLOCK - 384, BLOCK - 1);
-    send_planned("run of 384 at a limit of 383", 1, 40, '{1'b1});
+    cfg_erase_limit = 15'd131;
+    plan_run(47, BLOCK - 131, BLOCK + 40);
+    send_planned("run of 131 at a limit of 131", 1, 47, '{1'b0});
+    cfg_erase_limit = 15'd130;
+    plan_run(47, BLOCK - 131, BLOCK + 40);
+    send_planned("run of 131 at a limit of 130", 1, 47, '{1'b1});
 
-    $display("checked %0d words, %0d blocks, %0d low-confidence, %0d errors", words_checked, blocks_checked,
-             low_conf_seen, errors);
+    $display("checked %0d words, %0d blocks, %0d low-confidence, %0d with uncut erased groups, %0d errors",
+             words_checked, blocks_checked, low_conf_seen, quad_blocks, errors);
     if (errors == 0 && blocks_checked > 0 && low_conf_seen > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
