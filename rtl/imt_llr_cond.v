@@ -53,9 +53,10 @@ module imt_llr_cond (
   localparam integer COL_W = IMT_ROW_IDX_W;
   localparam integer HIGH_LANES = LANES - COLS;
   localparam integer PHASE_STEP = LANES % COLS;
-  localparam integer COL_CNT_W = 3;
+  localparam integer COL_CNT_W = $clog2(IMT_ERASE_COL_DEPTH + 1);
+  localparam integer FULL_CNT_W = $clog2(IMT_ERASE_COL_COUNT + 1);
   localparam [COL_CNT_W-1:0] COL_DEPTH = IMT_ERASE_COL_DEPTH[COL_CNT_W-1:0];
-  localparam [COL_CNT_W-1:0] COL_COUNT = IMT_ERASE_COL_COUNT[COL_CNT_W-1:0];
+  localparam [FULL_CNT_W-1:0] COL_COUNT = IMT_ERASE_COL_COUNT[FULL_CNT_W-1:0];
 
   integer                          lane;
   integer                          group;
@@ -428,37 +429,38 @@ module imt_llr_cond (
   end
 
   // Count the erased positions of each column, saturating at the depth
+  // A word can hit one column twice, so the sum is held one bit wider than the stored count.
   function [COL_CNT_W-1:0] add_hits;
     input [COL_CNT_W-1:0] count;
     input low;
     input high;
-    reg [COL_CNT_W-1:0] total;
+    reg [COL_CNT_W:0] total;
     begin
-      total = count + {{COL_CNT_W - 1{1'b0}}, low} + {{COL_CNT_W - 1{1'b0}}, high};
-      add_hits = total > COL_DEPTH ? COL_DEPTH : total;
+      total = {1'b0, count} + {{COL_CNT_W{1'b0}}, low} + {{COL_CNT_W{1'b0}}, high};
+      add_hits = total > {1'b0, COL_DEPTH} ? COL_DEPTH : total[COL_CNT_W-1:0];
     end
   endfunction
 
   // Tally the erasure-full columns in a saturating tree
   function enough_full;
     input [COLS-1:0] full;
-    reg [COLS*COL_CNT_W-1:0] level;
-    reg [COL_CNT_W:0] pair_sum;
+    reg [COLS*FULL_CNT_W-1:0] level;
+    reg [FULL_CNT_W:0] pair_sum;
     integer count;
     integer pair;
     begin
       for (pair = 0; pair < COLS; pair = pair + 1) begin
-        level[pair*COL_CNT_W+:COL_CNT_W] = {{COL_CNT_W - 1{1'b0}}, full[pair]};
+        level[pair*FULL_CNT_W+:FULL_CNT_W] = {{FULL_CNT_W - 1{1'b0}}, full[pair]};
       end
       for (count = COLS; count > 1; count = count >> 1) begin
         for (pair = 0; pair < count >> 1; pair = pair + 1) begin
-          pair_sum = {1'b0, level[2*pair*COL_CNT_W+:COL_CNT_W]}
-              + {1'b0, level[(2*pair+1)*COL_CNT_W+:COL_CNT_W]};
-          level[pair*COL_CNT_W+:COL_CNT_W] = pair_sum > {1'b0, COL_COUNT} ? COL_COUNT
-              : pair_sum[COL_CNT_W-1:0];
+          pair_sum = {1'b0, level[2*pair*FULL_CNT_W+:FULL_CNT_W]}
+              + {1'b0, level[(2*pair+1)*FULL_CNT_W+:FULL_CNT_W]};
+          level[pair*FULL_CNT_W+:FULL_CNT_W] = pair_sum > {1'b0, COL_COUNT} ? COL_COUNT
+              : pair_sum[FULL_CNT_W-1:0];
         end
       end
-      enough_full = level[0+:COL_CNT_W] == COL_COUNT;
+      enough_full = level[0+:FULL_CNT_W] == COL_COUNT;
     end
   endfunction
 

@@ -1,6 +1,8 @@
 // Conditioner assertions
 
-module imt_cond_checker (
+module imt_cond_checker #(
+  parameter int COL_CNT_W = 2
+) (
   input logic         clk,
   input logic         rst_n,
   input logic         frm_valid,
@@ -19,7 +21,7 @@ module imt_cond_checker (
   input logic         cnd_sob_c2,
   input logic         cnd_eob_c2,
   input logic [6:0]   cnd_phase_q,
-  input logic [383:0] cnd_col_cnt_q,
+  input logic [128*COL_CNT_W-1:0] cnd_col_cnt_q,
   input logic         block_cols_full,
   input logic [17:0]  block_sum,
   input logic [14:0]  block_erased,
@@ -27,11 +29,13 @@ module imt_cond_checker (
   input logic         cnd_sob
 );
 
+  `include "imt_params.vh"
+
   localparam int LANES = 160;
   localparam int MAX_SUM = 15 * 16384;
   localparam int MAX_ERASED = 16384;
   localparam int COLS = 128;
-  localparam int COL_DEPTH = 4;
+  localparam int COL_DEPTH = IMT_ERASE_COL_DEPTH;
 
   logic [159:0] frm_sign;
   logic         erased_nonzero;
@@ -53,8 +57,8 @@ module imt_cond_checker (
     count_over = 1'b0;
     count_over_start = 1'b0;
     for (int c = 0; c < COLS; c++) begin
-      if (cnd_col_cnt_q[c*3 +: 3] > COL_DEPTH) count_over = 1'b1;
-      if (cnd_col_cnt_q[c*3 +: 3] > 2) count_over_start = 1'b1;
+      if (cnd_col_cnt_q[c*COL_CNT_W +: COL_CNT_W] > COL_DEPTH) count_over = 1'b1;
+      if (cnd_col_cnt_q[c*COL_CNT_W +: COL_CNT_W] > 2) count_over_start = 1'b1;
     end
     phase_at_start = (LANES - int'(cnd_sob_lane_c1)) % COLS;
     phase_at_end = (2 * COLS - 1 - int'(cnd_eob_lane_c1)) % COLS;
@@ -108,7 +112,9 @@ module imt_cond_checker (
 
 endmodule
 
-bind imt_llr_cond imt_cond_checker u_cond_checker (
+bind imt_llr_cond imt_cond_checker #(
+  .COL_CNT_W(COL_CNT_W)
+) u_cond_checker (
   .clk               (clk),
   .rst_n             (rst_n),
   .frm_valid         (frm_valid),
