@@ -588,8 +588,10 @@ module tb_cond;
     cfg_floor = 0;
     cfg_erase_limit = 15'd16384;
     foreach (start_lanes[i]) begin
-      int first_gap = start_lanes[i];
-      longint next = first_gap + BLOCK;
+      int first_gap;
+      longint next;
+      first_gap = start_lanes[i];
+      next = first_gap + BLOCK;
       // Four full columns in the first block and fewer in the second, which starts inside an
       // erased group, so the word between them is erased on both sides of the boundary
       erase_at(next, 0, 0);
@@ -616,7 +618,8 @@ module tb_cond;
     cfg_floor = 0;
     cfg_erase_limit = 15'd1000;
     foreach (run_starts[i]) begin
-      int lane = run_starts[i];
+      int lane;
+      lane = run_starts[i];
       plan_run(lane + 9, 0, 130);
       send_planned($sformatf("run of 131 at the block start, block at lane %0d", lane + 9), 1, lane + 9, '{1'b0});
       plan_run(lane + 8, 0, 131);
@@ -630,12 +633,15 @@ module tb_cond;
     // One run across the boundary of two blocks in a row. The two parts add up to whole groups, so
     // the boundary lies at the length of the first part modulo 20.
     foreach (split_runs[i]) begin
-      int head = split_runs[i][0];
-      int tail = split_runs[i][1];
-      int first_gap = (head + 16 * GROUP - BLOCK % GROUP) % GROUP + GROUP;
+      int head;
+      int tail;
+      int first_gap;
       int full;
       int deepest;
       int erased;
+      head = split_runs[i][0];
+      tail = split_runs[i][1];
+      first_gap = (head + 16 * GROUP - BLOCK % GROUP) % GROUP + GROUP;
       plan_run(first_gap, BLOCK - head, BLOCK + tail - 1);
       plan_profile(first_gap + BLOCK, full, deepest, erased);
       if (erased != tail) fail($sformatf("split run leaves %0d bits in the second block, %0d planned", erased, tail));
