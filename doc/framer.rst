@@ -256,19 +256,26 @@ after the end of the last one.
 
 Stage 2 rotates lanes 0 to 127 and lanes 128 to 159 of each part by p, each
 in a 128-bit rotator of seven mux levels, so a column gets at most two hits
-from one part. Stage 3 adds the hits of the ending part to a 3-bit count per
-column that saturates at ERASE_COL_DEPTH (4), and restarts the counts with the
-starting part in the word of a block start. In the block-end word a tree of
-saturating adds counts the columns whose count reaches 4, stopping at
-ERASE_COL_COUNT (4). The tree has seven levels of 3-bit adds and shares the
-stage with the 15-bit erased total. The counts and p are reset with the
-receive reset.
+from one part. Stage 3 adds the hits of the ending part to a 2-bit count per
+column that saturates at ERASE_COL_DEPTH (2), and restarts the counts with the
+starting part in the word of a block start. The sum of a count and its two
+hits can reach 4, so it is formed one bit wider and saturated before it is
+stored. In the block-end word a tree of saturating adds counts the columns
+whose count reaches 2, stopping at ERASE_COL_COUNT (4). The tree has seven
+levels of 3-bit adds and shares the stage with the 15-bit erased total. The
+count holds 0 to ERASE_COL_DEPTH and a tree node 0 to ERASE_COL_COUNT, and
+both widths are derived from these constants. The counts and p are reset with
+the receive reset.
 
 Note that an erase flag covers 20 lanes and p moves by 32, so inside a block
 the column runs that an erase flag hits start at columns that are equal
-mod 4. The number of erasure-full columns is then a multiple of 4, unless an
+mod 4. The counts are then equal within each set of 4 such columns, and the
+number of erasure-full columns is a multiple of 4 at any depth, unless an
 erased group is cut by the block start or end. A test of exactly 3 full
-columns must therefore place a block boundary inside an erased group.
+columns must therefore place a block boundary inside an erased group. For the
+same reason a single run of whole erase flags is a multiple of 20 positions
+long, and runs of 131 and 132 positions, on either side of the column rule,
+occur only where a block boundary cuts a group.
 
 The settings sampled in cycle S take effect at stage 3 of the same word, after
 the block that ends in that word has been closed with its own settings. The
@@ -309,10 +316,16 @@ output cycle by cycle. Bound checkers carry the assertions.
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts
        at and over the limit, exactly 4 erasure-full columns in blocks that
-       start at lanes 0, 37, 90 and 159, three full columns beside a column
-       of three, single erasure runs of 384 at the block start and end and of
-       400 inside the block, settings changed on random cycles, reset in
-       mid-block
+       start at lanes 0, 37, 90 and 159, each followed by a block with fewer,
+       three full columns beside columns of one, single erasure runs of 131
+       and 132 positions cut by the block start and by the block end at four
+       block starts each, runs split across two blocks (131 and 129, 132 and
+       128, 128 and 132, 129 and 131, 132 and 148), runs of 120 and 140
+       inside the block, runs of 384 at the block start and end and of 400
+       inside the block, a run of 131 against limits of 131 and 130, settings
+       changed on random cycles, reset in mid-block. The model also fails any
+       block whose erased groups no block boundary cuts and whose number of
+       erasure-full columns is not a multiple of 4
    * - framer checker
      - Marks on valid words, starts and ends in turn, 16,384 positions per
        block, starts at least 102 cycles apart, one-hot late-start and record
@@ -321,8 +334,10 @@ output cycle by cycle. Bound checkers carry the assertions.
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
        masks equal to the block marks of their word, block sums in range,
-       column counts at most 4 and at most 2 after a block start, the column
-       of lane 0 after a block start and at a block end
+       the count width that ERASE_COL_DEPTH needs, column counts at most
+       ERASE_COL_DEPTH and equal after every word to a count that the checker
+       keeps from its own block position, the column rule against that
+       count, the column of lane 0 after a block start and at a block end
 
 The synthesis results of both units are given in the chapter
 "Implementation", section "Results". The units have not been laid out.
