@@ -538,6 +538,11 @@ snapshots: a write with CNT_CTRL bit 0 copies every counter into its COUNT
 register at once, so a set of reads is consistent. Bit 1 clears the counters
 after the copy. An event in the cycle of the clear is counted after it.
 
+The erase flags of an input word accepted in cycle t are counted in the
+snapshot of a CNT_CTRL write whose access phase is in cycle t + 2 or later,
+and in no snapshot taken earlier. A read of ERASE_FLAGS after that snapshot
+returns them.
+
 .. list-table::
    :header-rows: 1
 
