@@ -148,14 +148,28 @@ bind imt_rx_framer imt_framer_checker u_framer_checker (
 module imt_framer_lock_checker (
     input logic         clk,
     input logic         rst_n,
+    input logic         srch_valid_s3,
+    input logic [159:0] srch_match_s3,
+    input logic         qd_drop_s3,
+    input logic [  1:0] frm_state_q,
+    input logic [  6:0] frm_grid_cnt_q,
     input logic [  7:0] frm_grid_off_q,
     input logic [159:0] frm_grid_above_q,
+    input logic         frm_grid_pend_q,
+    input logic         frm_sob_done_q,
+    input logic         frm_tgt_framed_q,
     input logic         frm_shadow_q,
     input logic [  7:0] frm_shadow_off_q,
-    input logic [159:0] frm_shadow_above_q
+    input logic [159:0] frm_shadow_above_q,
+    input logic         mark_sob,
+    input logic [  7:0] mark_sob_off,
+    input logic         sm_loss
 );
 
   localparam int LANES = 160;
+  localparam logic [1:0] ST_HUNT = 2'd0;
+  localparam logic [1:0] ST_LOCKED = 2'd2;
+  localparam logic [7:0] SOB_PREV_MAX = 8'd62;
 
   function automatic logic [LANES-1:0] thermometer(logic [7:0] offset);
     for (int lane = 0; lane < LANES; lane++) thermometer[lane] = lane > offset;
@@ -175,14 +189,65 @@ module imt_framer_lock_checker (
       frm_shadow_off_q
   ));
 
+  // A start marked one word ahead waits only for its marker word, and so does
+  // the hunt that a drop leaves pending on it
+  a_sob_done_due :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    frm_sob_done_q |-> frm_state_q == ST_LOCKED && frm_grid_cnt_q == 7'd0
+                       && frm_grid_off_q <= SOB_PREV_MAX);
+  a_grid_pend_due :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    frm_grid_pend_q |-> frm_state_q == ST_HUNT && frm_grid_cnt_q == 7'd0);
+
+  // Grid block starts and marker checks of the locked state. A relock after the
+  // last miss can mark a block start in the same word, at a higher offset.
+  logic locked_word;
+  logic start_prev;
+  logic start_here;
+  logic marker_here;
+  logic grid_marked;
+  logic unframed_start;
+  logic unframed_check;
+
+  always_comb begin
+    locked_word    = srch_valid_s3 && !qd_drop_s3 && frm_state_q == ST_LOCKED;
+    marker_here    = frm_grid_cnt_q == 7'd0;
+    start_prev     = frm_grid_cnt_q == 7'd1 && frm_grid_off_q <= SOB_PREV_MAX;
+    start_here     = marker_here && frm_grid_off_q > SOB_PREV_MAX;
+    grid_marked    = mark_sob && mark_sob_off == frm_grid_off_q;
+    unframed_start = locked_word && (start_prev || start_here) && !grid_marked;
+    unframed_check = locked_word && marker_here && (start_here ? !grid_marked : !frm_tgt_framed_q);
+  end
+
+  c_grid_start_unframed :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    unframed_start);
+  c_unframed_miss :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    unframed_check && !srch_match_s3[frm_grid_off_q]);
+  c_unframed_loss :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    unframed_check && !srch_match_s3[frm_grid_off_q] && sm_loss);
+
 endmodule
 
 bind imt_rx_framer_lock imt_framer_lock_checker u_framer_lock_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .srch_valid_s3     (srch_valid_s3),
+    .srch_match_s3     (srch_match_s3),
+    .qd_drop_s3        (qd_drop_s3),
+    .frm_state_q       (frm_state_q),
+    .frm_grid_cnt_q    (frm_grid_cnt_q),
     .frm_grid_off_q    (frm_grid_off_q),
     .frm_grid_above_q  (frm_grid_above_q),
+    .frm_grid_pend_q   (frm_grid_pend_q),
+    .frm_sob_done_q    (frm_sob_done_q),
+    .frm_tgt_framed_q  (frm_tgt_framed_q),
     .frm_shadow_q      (frm_shadow_q),
     .frm_shadow_off_q  (frm_shadow_off_q),
-    .frm_shadow_above_q(frm_shadow_above_q)
+    .frm_shadow_above_q(frm_shadow_above_q),
+    .mark_sob          (mark_sob),
+    .mark_sob_off      (mark_sob_off),
+    .sm_loss           (sm_loss)
 );
