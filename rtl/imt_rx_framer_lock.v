@@ -376,16 +376,12 @@ module imt_rx_framer_lock (
         end
 
         default: begin
+          // A pending grid position is always due in the next word, because a
+          // drop sets it only while a marked start waits for its marker word.
+          hunt_en = 1'b1;
           if (grid_pend) begin
-            if (hit) begin
-              grid_pend  = 1'b0;
-              hunt_en    = 1'b1;
-              hunt_lo_en = 1'b1;
-            end else begin
-              grid_cnt = grid_cnt - 1'b1;
-            end
-          end else begin
-            hunt_en = 1'b1;
+            grid_pend  = 1'b0;
+            hunt_lo_en = 1'b1;
           end
         end
       endcase
