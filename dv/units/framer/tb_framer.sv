@@ -139,6 +139,12 @@ module tb_framer;
   int             m_stale_sent;
   int             m_stale_at;
   int             relock_last_word = 0;
+  int             m_drop_word = -1;
+
+  // Grid blocks left unframed because they start inside the previous framed block
+  int             grid_overlap = 0;
+  int             overlap_miss = 0;
+  int             overlap_lost = 0;
 
   // Expected events by cycle
   bit             exp_lock_at           [longint];
@@ -220,6 +226,8 @@ module tb_framer;
         b.end_cycle = -1;
         m_blocks.push_back(b);
         m_last_end = m_grid + BLOCK - 1;
+      end else begin
+        grid_overlap++;
       end
     end
 
@@ -266,8 +274,10 @@ module tb_framer;
             end else begin
               m_miss++;
               if (bi >= 0) m_blocks[bi].miss = 1;
+              else overlap_miss++;
               if (m_miss >= reg_unlock_count) begin
                 if (bi >= 0) m_blocks[bi].lost = 1;
+                else overlap_lost++;
                 m_state = HUNT;
                 m_hunt_after = p;
                 exp_lost[t+4]++;
@@ -369,6 +379,7 @@ module tb_framer;
     m_stale_sent = 0;
     m_stale_at = 0;
     m_lock_cycle = 0;
+    m_drop_word = -1;
     exp_lock_at.delete();
     exp_acq.delete();
     exp_lost.delete();
@@ -489,6 +500,16 @@ module tb_framer;
     fb_valid = 1'b0;
     fb_fail  = 1'b0;
     fb_epoch = 3'd0;
+
+    // Fail the current lock in the cycle that accepts the chosen word
+    if (m_drop_word >= 0 && m_words.size() == m_drop_word + 1
+        && m_word_cycle[m_drop_word] == cycle) begin
+      fb_valid = 1'b1;
+      fb_fail  = 1'b1;
+      fb_epoch = 3'(m_epoch);
+      model_feedback(cycle, 1'b1, m_epoch);
+      m_drop_word = -1;
+    end
     if (!m_fb_enable) return;
     foreach (m_blocks[i]) begin
       longint end_pos = m_blocks[i].start + BLOCK - 1;
@@ -761,6 +782,39 @@ module tb_framer;
     write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
   endtask
 
+  // A drop in the word that marks a block start, one word before its marker,
+  // with a settings write on the next word. The write restarts the hunt at that
+  // word, which relocks on a copy placed just before the start, so the next
+  // grid block starts inside the block still arriving and is not framed.
+  task automatic test_drop_at_start(int unlock_count);
+    longint start;
+    longint copy;
+    int overlap_before = grid_overlap;
+    int miss_before = overlap_miss;
+    int lost_before = overlap_lost;
+    write_framer(ALIGN_DEFAULT, 8, 1, unlock_count, 1);
+    start_run($sformatf("drop at a marked start, relock before it, unlock count %0d", unlock_count));
+    push_random(120);
+    repeat (7) push_block(reg_align, 0, 0);
+
+    // Block 3 starts at lane 152, so its marker ends in the next word
+    start = 120 + 3 * BLOCK;
+    copy  = start - 20;
+    for (int k = 0; k < 64; k++) tx_bits[copy+k] = reg_align[k];
+    m_drop_word = start / LANES;
+    m_write_on_drop = 1;
+    drive(40);
+
+    // Check that the scenario took place in the model
+    if (m_drop_word >= 0) fail("drop at a marked start: no drop was sent");
+    if (grid_overlap == overlap_before) fail("drop at a marked start: no grid block overlapped");
+    if (overlap_miss == miss_before) fail("drop at a marked start: no miss on an unframed block");
+    if (unlock_count == 1 && overlap_lost == lost_before)
+      fail("drop at a marked start: no loss on an unframed block");
+    expect_blocks("drop at a marked start", 4);
+    write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
+  endtask
+
   // Failing feedback of blocks framed before the current lock
   task automatic test_stale_feedback();
     int lost_before;
@@ -849,10 +903,14 @@ module tb_framer;
     end
     fb_latency = 316;
     test_stale_feedback();
+    test_drop_at_start(1);
+    test_drop_at_start(2);
 
     // A drop that relocks on a candidate in the last accepted word frames nothing new
     if (relock_last_word == 0) fail("no drop relocked on a candidate in the last accepted word");
     $display("drops relocking on a candidate in the last accepted word: %0d", relock_last_word);
+    $display("grid blocks inside the previous framed block: %0d, their misses %0d, losses %0d",
+             grid_overlap, overlap_miss, overlap_lost);
 
     $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses", checked_words,
              checked_blocks, total_acq, total_lost);
