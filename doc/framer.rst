@@ -147,13 +147,18 @@ enter the delay line at stage FRM_DELAY - FRM_SPLIT_MAX.
 
 A second tracker follows the end of the framed block that is arriving. It
 marks ``eob`` with the block's flags and keeps the lane of the last end for
-one more word. A block is framed only when its start lies after that end.
+one more word. A block is framed only when its start lies after that end,
+and this holds for the block starts of the locked grid as well.
 
 While locked, the framer keeps the first match after the current block start
 as a shadow candidate with its own expected position. It is recorded one
 cycle after its word to keep the search trees off the decision path, and the
 next decision merges it first. A quality drop turns the shadow into the
-candidate, or hunts above the block start when there is none.
+candidate, or hunts above the block start when there is none. When the drop
+falls between a start that was marked one word ahead and its marker word, the
+hunt waits for that word and searches it above the marker offset. That word
+is always the next accepted one, so the wait never counts down. ``make
+formal`` proves this for the lock module with all of its inputs free.
 
 Quality feedback
 ----------------
@@ -210,6 +215,17 @@ does not decide.
   R - 3. A lock change in the words of cycles R - 2 to R can therefore move
   the fall of ``rx_lock`` by up to two cycles.
 * The fail limit in use is the one loaded at the last marker check.
+* A block start of the locked grid is not framed when it lies at or before
+  the last bit of the previous framed block. This happens when a settings
+  write applies to the first word after a quality drop that fell between a
+  block start marked one word ahead and its marker word. The write restarts
+  the hunt at the start of that word, and with LOCK_COUNT at 1 a match below
+  the marker offset locks at once, inside the block that the drop flagged.
+  That match's own block is not framed, and the next grid block, 16,384
+  positions on, still starts inside the flagged block, so it is not framed
+  either. Framing starts with the grid block after it. The marker of the
+  unframed block is checked and counted like any other, and a miss on it, or
+  the last miss, flags no block.
 
 Conditioner pipeline
 --------------------
@@ -298,8 +314,12 @@ output cycle by cycle. Bound checkers carry the assertions.
        ALIGN written while hunting, reset in mid-block, all-zero blocks
        started at each of the 128 rows with feedback at 120 release delays,
        a FRAMER write in the first word after each of those drops with
-       LOCK_COUNT 1 and 2, and failing feedback of the seven other epochs
-       before that of the current one. The test fails unless a drop has
+       LOCK_COUNT 1 and 2, failing feedback of the seven other epochs
+       before that of the current one, and a drop right after a block start
+       marked one word ahead, with a FRAMER write on the next word and a
+       marker copy just before the start, at UNLOCK_COUNT 1 and 2. The last
+       case fails unless a grid block was left unframed, missed its marker
+       and, at UNLOCK_COUNT 1, lost the lock. The test fails unless a drop has
        relocked on a candidate that starts in the last accepted word. The
        feedback model sets ``fb_fail`` from the decoded alignment distance
        against the default FAIL_DIST of 4, with 0 at the true phase and 6 at
@@ -317,7 +337,9 @@ output cycle by cycle. Bound checkers carry the assertions.
      - Marks on valid words, starts and ends in turn, 16,384 positions per
        block, starts at least 102 cycles apart, one-hot late-start and record
        selects, nonzero counts, drops only while locked, thermometer bounds
-       equal to their offsets
+       equal to their offsets, a start marked one word ahead and a pending
+       hunt both due in the next word. Cover points for a grid block start
+       that is not framed, a miss on its marker and a loss on it
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
        masks equal to the block marks of their word, block sums in range,
