@@ -261,13 +261,24 @@ from that report.
      - 99.4
      - met
 
-The framer's own testbench reaches 92.4% of its branches, and the top-level
-tests bring it to 97.5%. Four ``else`` arms of ``imt_rx_framer_lock.v`` were
-not taken. Three of them (lines 297, 321 and 329) need a block start of the
-locked grid that is not framed, because the previous framed block has not
-ended, and a miss or a fifth miss on that block's marker. The fourth (line
-380) needs a hunt that waits on a pending grid position past one word.
-Whether the locked grid can reach the first three at all was not checked.
+The framer's own testbench reached 92.4% of its branches in that call, and
+the top-level tests brought it to 97.5%. Four ``else`` arms of
+``imt_rx_framer_lock.v`` were not taken. Three of them need a block start of
+the locked grid that is not framed, because the previous framed block has not
+ended, and a miss or a last miss on that block's marker. These arms are
+reachable. A quality drop that falls between a block start marked one word
+ahead and its marker word, with a FRAMER write on the next word, restarts the
+hunt at the start of that word. With LOCK_COUNT at 1 a match below the marker
+offset then locks inside the flagged block, and the next grid block starts
+inside it too. The framer test now runs this case at UNLOCK_COUNT 1 and 2 and
+takes all three arms. The fourth arm waited on a pending grid position past
+one word. A drop sets that position only after a start marked one word ahead,
+so it is always due in the next word. ``make formal`` proves this for the lock
+module with every input free, and the arm has been removed. After these
+changes ``scripts/coverage.py --only framer`` measured 100.0% of the framer's
+lines and 98.7% of its branches from its own testbench. The two arms that it
+misses are the bounded hunt that goes on to verify, which the top-level tests
+took in the call above. The whole measurement has not been run again since.
 The line of ``imt_tx.v`` not run is the ``default`` arm of the step state,
 which the two-bit register never reaches with its three states.
 
