@@ -145,6 +145,7 @@ module tb_framer;
   int             grid_overlap = 0;
   int             overlap_miss = 0;
   int             overlap_lost = 0;
+  int             verify_rehunt = 0;
 
   // Expected events by cycle
   bit             exp_lock_at           [longint];
@@ -211,6 +212,7 @@ module tb_framer;
   function automatic void model_word(int m, longint t);
     longint first_pos = longint'(m) * LANES;
     longint lo = first_pos - 63;
+    bit verify_missed = 0;
     if (lo < 0) lo = 0;
 
     // Frame the grid block that starts in this word
@@ -242,6 +244,7 @@ module tb_framer;
       case (m_state)
         HUNT: begin
           if (p > m_hunt_after && marker_match(p)) begin
+            if (verify_missed) verify_rehunt++;
             if (reg_lock_count <= 1) begin
               model_lock(p, t);
             end else begin
@@ -263,6 +266,7 @@ module tb_framer;
             end else begin
               m_state = HUNT;
               m_hunt_after = p;
+              verify_missed = 1;
             end
           end
         end
@@ -703,6 +707,19 @@ module tb_framer;
     expect_blocks("false copy", 3);
   endtask
 
+  // A false candidate whose verify misses in the word that holds a true marker
+  // above it, so the hunt resumes above the missed position in that word
+  task automatic test_verify_rehunt();
+    int verify_before = verify_rehunt;
+    start_run("verify miss with a true marker above it in the same word");
+    push_random(140);
+    repeat (5) push_block(reg_align, 0, 0);
+    for (int k = 0; k < 64; k++) tx_bits[40+k] = reg_align[k];
+    drive(40);
+    if (verify_rehunt == verify_before) fail("verify rehunt: no candidate above a verify miss");
+    expect_blocks("verify rehunt", 2);
+  endtask
+
   task automatic test_threshold();
     for (int errs = 7; errs <= 10; errs++) begin
       start_run($sformatf("markers at distance %0d, threshold 8", errs));
@@ -876,6 +893,7 @@ module tb_framer;
     test_lock_count_one();
     test_split_marker();
     test_false_copy();
+    test_verify_rehunt();
     test_threshold();
     test_slip(3, 5, 23, 0);
     test_slip(1, 1, 50, 10);
