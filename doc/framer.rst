@@ -310,7 +310,8 @@ output cycle by cycle. Bound checkers carry the assertions.
      - Stream phases that put the marker at all 160 offsets, LOCK_COUNT 1
        at every seventh phase with valid gaps, split markers with 0 to 6
        idle cycles, a marker copy in the payload, markers at distance 7 to
-       10, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
+       10, a false candidate whose verify misses below a true marker in the
+       same word, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
        ALIGN written while hunting, reset in mid-block, all-zero blocks
        started at each of the 128 rows with feedback at 120 release delays,
        a FRAMER write in the first word after each of those drops with
