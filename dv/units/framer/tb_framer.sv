@@ -145,6 +145,8 @@ module tb_framer;
   int             grid_overlap = 0;
   int             overlap_miss = 0;
   int             overlap_lost = 0;
+
+  // Candidates found above a verify miss in the same word
   int             verify_rehunt = 0;
 
   // Expected events by cycle
@@ -929,6 +931,7 @@ module tb_framer;
     $display("drops relocking on a candidate in the last accepted word: %0d", relock_last_word);
     $display("grid blocks inside the previous framed block: %0d, their misses %0d, losses %0d",
              grid_overlap, overlap_miss, overlap_lost);
+    $display("candidates above a verify miss in the same word: %0d", verify_rehunt);
 
     $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses", checked_words,
              checked_blocks, total_acq, total_lost);
