@@ -422,8 +422,14 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        error-free block and the payload of the next transmitted block. The
        variants below change the settings.
    * - top_erasure
-     - Clean blocks, each with one erasure burst of 1 to 256 bits at a random
-       place, all reported clean with the sent payload
+     - Three clean blocks to lock, then 24 clean blocks with one erasure burst
+       each. The burst lengths are drawn in turn from 1 to 101, 121 to 256 and
+       1 to 256 bits, so that both classes below occur, and the 20-lane groups
+       of each burst stay inside its block. Every block must come out with the
+       payload that was sent. A block whose erase flags cover at most 131
+       positions must be clean, and one with more must be low-confidence and
+       not clean (chapter "Interface specification", section "Low
+       confidence"). The test prints the size of each class.
    * - top_erase_cols
      - 30 blocks on a clean channel with several erasure bursts each, from a
        receive reset at block starts of lane 0, lane 159 and two random lanes.
@@ -555,6 +561,8 @@ parentheses, or not at all where no number is given.
      - top_corners
    * - erase_flags
      - top_corners, top_erasure
+   * - erasure_short_run_clean (6), erasure_long_run_flagged (6)
+     - top_erasure
    * - low_conf_cols (9), low_conf_exact_four (3), not_low_conf_three_cols (4), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
      - top_erase_cols
    * - table_burst_exact (30)

@@ -462,26 +462,133 @@ class imt_test;
     if (value[IMT_IRQ_LOCK_LOST]) env.fail("the lock-lost interrupt bit is set");
   endtask
 
+  // Erased positions of a block from the packed erase flags, cut at the block edges
+  function int erased_positions(imt_stream st, int start, output int first, output int last);
+    int count;
+    count = 0;
+    first = -1;
+    last = -1;
+    for (int k = 0; k < 16384; k++) begin
+      int p;
+      p = start + k;
+      if (st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20]) begin
+        count++;
+        if (first < 0) first = k;
+        last = k;
+      end
+    end
+    return count;
+  endfunction
+
+  // One burst per clean block, every block out with its sent payload, and the column rule on runs past 131
   task erasure();
+    localparam int RUN_LIMIT = 131;
     imt_stream st;
+    int block_of [int];
+    bit lead_blocks [int];
+    int erased [int];
+    int short_runs;
+    int long_runs;
+    int index;
+    env.keep_seen = 1;
     st = new();
     st.add_noise($urandom_range(0, 159));
+
+    // Lock on three blocks without erasures, so that a burst over a marker cannot delay the lock
+    for (int i = 0; i < 3; i++) lead_blocks[st.add_block(spec())] = 1;
     for (int i = 0; i < 24; i++) begin
       imt_block_spec s;
+      int start;
       int length;
+      int lowest;
+      int highest;
+      int first;
       s = spec();
-      length = $urandom_range(1, 256);
-      s.erase_first.push_back($urandom_range(0, 16384 - length));
+      start = st.llr.size();
+
+      // Draw short, long and free lengths in turn, so both classes occur
+      case (i % 3)
+        0: length = $urandom_range(1, 101);
+        1: length = $urandom_range(121, 256);
+        default: length = $urandom_range(1, 256);
+      endcase
+
+      // Keep the burst's 20-lane groups inside its block, at either edge now and then
+      lowest = (start + 19) / 20 * 20 - start;
+      highest = (start + 16384) / 20 * 20 - 1 - start;
+      case ($urandom_range(0, 3))
+        0: first = lowest;
+        1: first = highest - length + 1;
+        default: first = $urandom_range(lowest, highest - length + 1);
+      endcase
+      s.erase_first.push_back(first);
       s.erase_length.push_back(length);
-      void'(st.add_block(s));
+      block_of[st.add_block(s)] = i;
     end
-    progress("24 clean blocks, one erasure burst of up to 256 bits each");
+    st.pack();
+
+    // Count each block's erased positions from its flags, which must form one run
+    foreach (block_of[start]) begin
+      int first;
+      int last;
+      erased[start] = erased_positions(st, start, first, last);
+      if (erased[start] == 0 || last - first + 1 != erased[start])
+        env.fail($sformatf("burst block %0d at %0d: %0d erased positions in %0d..%0d, not one run", block_of[start],
+                           start, erased[start], first, last));
+      if (erased[start] <= RUN_LIMIT) short_runs++;
+      else long_runs++;
+    end
+    progress($sformatf("24 clean blocks with one burst each, %0d with at most %0d erased positions, %0d with more",
+                       short_runs, RUN_LIMIT, long_runs));
     play(st);
     drain();
-    require_blocks(20);
+
+    // Check every burst block against the sent payload and the run rule
+    index = 0;
+    foreach (env.seen[i]) begin
+      imt_seen_block released;
+      imt_block_spec sent;
+      int start;
+      bit clean;
+      bit low_confidence;
+      released = env.seen[i];
+      start = released.block.start;
+      if (lead_blocks.exists(start)) begin
+        if (!released.status[IMT_ST_CLEAN]) env.fail($sformatf("lead block at %0d not clean", start));
+        continue;
+      end
+      if (!block_of.exists(start)) begin
+        env.fail($sformatf("block %0d framed at %0d, where no burst block was sent", released.block.seq, start));
+        continue;
+      end
+      sent = st.blocks[3 + block_of[start]];
+      clean = released.status[IMT_ST_CLEAN];
+      low_confidence = released.status[IMT_ST_LOW_CONF];
+      $display("burst block %0d at %0d: %0d erased positions, status 0x%08h, %0d payload bits off the sent block",
+               block_of[start], start, erased[start], released.status, $countones(released.payload ^ sent.payload));
+      if (released.payload != sent.payload)
+        env.fail($sformatf("burst block %0d at %0d: %0d payload bits differ from the sent block", block_of[start],
+                           start, $countones(released.payload ^ sent.payload)));
+      if (erased[start] <= RUN_LIMIT) begin
+        if (!clean)
+          env.fail($sformatf("burst block %0d at %0d: %0d erased positions in one run, not clean (status 0x%08h)",
+                             block_of[start], start, erased[start], released.status));
+        else imt_cover::hit("erasure_short_run_clean");
+      end else begin
+        if (clean || !low_confidence)
+          env.fail($sformatf("burst block %0d at %0d: %0d erased positions in one run, expected low-confidence and not clean (status 0x%08h)",
+                             block_of[start], start, erased[start], released.status));
+        else imt_cover::hit("erasure_long_run_flagged");
+      end
+      index++;
+    end
+    if (index != 24) env.fail($sformatf("%0d of 24 burst blocks came out", index));
+    $display("erasure: %0d blocks with at most %0d erased positions, %0d with more, %0d out", short_runs, RUN_LIMIT,
+             long_runs, index);
     require("erase_flags", 20);
-    if (env.blocks_clean != env.blocks_out)
-      env.fail($sformatf("%0d of %0d blocks with one burst were not clean", env.blocks_out - env.blocks_clean, env.blocks_out));
+    require("erasure_short_run_clean", 6);
+    require("erasure_long_run_flagged", 6);
+    require_latency();
   endtask
 
   task latency();
