@@ -431,12 +431,13 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        not clean (chapter "Interface specification", section "Low
        confidence"). The test prints the size of each class.
    * - top_erase_cols
-     - 30 blocks on a clean channel with several erasure bursts each, from a
-       receive reset at block starts of lane 0, lane 159 and two random lanes.
-       The low_confidence bit of every block must follow from its packed
-       input by the rules of the chapter "Decoding algorithm", section
-       "Conditioning", and a block reported clean must carry the sent
-       payload. The cases are below.
+     - 32 blocks on a clean channel with erasures of the kinds below, in four
+       streams of 8 blocks, each from a receive reset. The streams start from
+       four classes of lanes modulo 32, so that the blocks start at 20
+       distinct lanes. The low_confidence bit of every block must follow from
+       its packed input by the rules of the chapter "Decoding algorithm",
+       section "Conditioning", and a block reported clean must carry the sent
+       payload.
    * - top_tables
      - 30 blocks on a clean channel at input magnitude 4 with one erasure
        burst of 100 to 256 bits each, every third in the parity rows, under
@@ -456,16 +457,17 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        must rise once and never fall, and LOCK_LOSS and the lock-lost
        interrupt bit must stay 0. Run by ``make accuracy-rtl``, outside CI.
 
-The blocks of ``top_erase_cols`` are of the kinds below. The exact_four,
-three_rows and short_column kinds hold the column rule's two limits of 4 from
-both sides. Every burst is
-widened to the 20-lane groups of its erase flags before the test counts the
-erased positions of a column. The kinds that use a weight-16 word draw two
-weight-4 codewords of the component code, one for the rows and one for
-columns within 17 neighbouring columns, from the syndrome columns that the
-test computes from g(x) itself. At every erased position of those rows and
-columns the input sign is the sent bit XOR the product of the two words, so
-a block of the first kind holds a codeword of the product code at its
+The blocks of ``top_erase_cols`` are of the kinds below. The exact_four and
+three_cols kinds hold the column rule's limit of 4 columns with 2 erased
+positions from both sides, and the edge_run_131 and edge_run_132 kinds its
+limit of a run of 131 positions. Every burst is widened to the 20-lane groups
+of its erase flags before the test counts the erased positions of a column,
+and the test keeps its own copy of the rule's depth of 2 and count of 4. The
+kinds that use a weight-16 word draw two weight-4 codewords of the component
+code, one for the rows and one for the columns, from the syndrome columns
+that the test computes from g(x) itself. At every erased position of those
+rows and columns the input sign is the sent bit XOR the product of the two
+words, so a four_rows block holds a codeword of the product code at its
 erased positions.
 
 .. list-table::
@@ -475,36 +477,69 @@ erased positions.
      - Erasures
      - Expected
    * - four_rows
-     - One burst per row over the 4 columns in each of the 4 rows, plus one or
-       two bursts of up to 40 bits, at most 280 erased positions in all
+     - One burst per row over the 4 columns of the weight-16 word in each of
+       its 4 rows, the columns within 17 neighbouring ones, plus one or two
+       bursts of up to 40 bits, at most 280 erased positions in all
      - Low-confidence by the column rule, never clean
-   * - exact_four
-     - A 1-bit burst at one column in each of 4 rows whose 20-lane groups
-       there start 16 lanes apart, so exactly 4 columns hold exactly 4
-       erased positions
-     - Low-confidence by the column rule
    * - three_rows
      - The same as four_rows in 3 of the 4 rows
+     - Low-confidence by the column rule, never clean
+   * - exact_four
+     - A 1-bit burst in each of two rows whose 20-lane groups share exactly 4
+       columns, plus at most one burst of up to 40 bits, so that exactly 4
+       columns hold 2 erased positions
+     - Low-confidence by the column rule, never clean
+   * - three_cols
+     - The last group of row 127 and of one other row of a weight-4 row word
+       through row 127, plus at most one burst of up to 40 bits, so that
+       exactly 3 columns (125 to 127) hold 2 erased positions. The columns of
+       the weight-16 word are 125 to 127 and the one that completes them.
      - Not set by the column rule
-   * - short_column
-     - Columns 124 to 127 in 4 rows, one of them row 127, where exactly one
-       row's group starts at column 125, so column 124 holds 3 erased
-       positions and only 3 columns are erasure-full
-     - Not set by the column rule
+   * - edge_run_131
+     - One burst over the last 131 positions of the block, with random input
+       under it
+     - Not set by the column rule, sent payload
+   * - edge_run_132
+     - The same over the last 132 positions
+     - Low-confidence by the column rule, never clean, sent payload
    * - random
      - Two to four bursts of up to 120 bits with random input under them
      - By the rules
    * - long_run
-     - One run of 240 to 380 consecutive erased positions (380 in the first
-       block) with random input under it, ERASE_LIMIT 400
-     - Not low-confidence
+     - One run of 140 to 380 consecutive erased positions (380 in the first
+       of its stream) with random input under it, ERASE_LIMIT 400
+     - Low-confidence by the column rule alone, never clean
 
-Inside a row the erasure-full columns of 4 rows come in runs of a multiple
-of 4, because each row moves the 20-lane groups on by 8 lanes. Only the end
-of a row can hold exactly 3, and only at block starts of 3 modulo 4, so the
-short_column blocks sit in the two streams that start at such lanes. Row 127
-spills its group into the next block, so no short_column block follows
-another.
+Two 20-lane groups in different rows share a multiple of 4 columns, because
+each row moves the groups on by 8 lanes. Only groups that both end at column
+127 can share another number, and row 127 is the only row whose group ends
+there without running on into the next row. So a three_cols block needs row
+127 and a block start of 3 modulo 4, where the later group can start at
+column 125. Inside a block a run is a whole number of groups, so the runs of
+131 and 132 positions end at the block end and need block starts of 7 and 8
+modulo 20. The test places the edge runs on the blocks that start there and
+shuffles the other kinds around them. A three_cols or edge run block spills
+its last group into the next block, so no such block follows another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream start
+     - ERASE_LIMIT
+     - Kinds
+   * - Lane 0
+     - 280
+     - edge_run_132 (2), four_rows (3), three_rows, exact_four, random
+   * - Lane 159
+     - 280
+     - edge_run_131 (2), three_cols (2), four_rows (2), three_rows,
+       exact_four
+   * - A random lane of 3, 7, 11 or 15 modulo 32
+     - 280
+     - edge_run_131 (2), three_cols (2), four_rows (2), exact_four, random
+   * - A random lane of 20 or 24 modulo 32
+     - 400
+     - edge_run_132 (2), long_run (6)
 
 The long run takes its settings from ``+settings``, and each variant is a
 test of its own so that they run in parallel.
@@ -563,7 +598,7 @@ parentheses, or not at all where no number is given.
      - top_corners, top_erasure
    * - erasure_short_run_clean (6), erasure_long_run_flagged (6)
      - top_erasure
-   * - low_conf_cols (9), low_conf_exact_four (3), not_low_conf_three_cols (4), not_low_conf_short_column (6), not_low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
+   * - low_conf_cols (7), low_conf_three_rows (2), low_conf_exact_four (3), not_low_conf_three_cols (4), not_low_conf_run_131 (4), low_conf_run_132 (4), low_conf_long_run (6), long_run_380, erase_cols_start_lanes (20 distinct lanes)
      - top_erase_cols
    * - table_burst_exact (30)
      - top_tables

@@ -9,7 +9,6 @@ class imt_erase_case;
   imt_block_spec spec;
   int            rows [4];
   int            columns [4];
-  int            omitted;
   int            spill;
   int            erased;
   int            mean;
@@ -21,9 +20,11 @@ class imt_erase_case;
 endclass
 
 class imt_erase_test;
-  localparam int COLUMN_DEPTH = 4;
+  localparam int COLUMN_DEPTH = 2;
   localparam int COLUMN_COUNT = 4;
-  localparam int LONG_RUN_MAX = 384;
+  localparam int LONG_RUN_MAX = 380;
+  localparam int EDGE_RUN_SHORT = 131;
+  localparam int EDGE_RUN_LONG = 132;
   localparam int STATUS_CLEAN = 0;
   localparam int STATUS_LOW_CONFIDENCE = 4;
 
@@ -38,6 +39,7 @@ class imt_erase_test;
   int             erase_limit = 280;
   bit             lane_seen [160];
   int             spill_until;
+  int             long_runs_built;
 
   function new(imt_test test);
     this.test = test;
@@ -57,6 +59,16 @@ class imt_erase_test;
     end
   endfunction
 
+  function void sort_four(ref int positions [4]);
+    for (int i = 1; i < 4; i++)
+      for (int k = i; k > 0 && positions[k] < positions[k-1]; k--) begin
+        int swap;
+        swap = positions[k];
+        positions[k] = positions[k-1];
+        positions[k-1] = swap;
+      end
+  endfunction
+
   // Draw a weight-4 codeword of the component code with its positions in low..high, ascending
   function void weight_four(int low, int high, output int positions [4]);
     forever begin
@@ -73,19 +85,31 @@ class imt_erase_test;
       positions = '{a, b, c, position_of[rest]};
       break;
     end
-    for (int i = 1; i < 4; i++)
-      for (int k = i; k > 0 && positions[k] < positions[k-1]; k--) begin
-        int swap;
-        swap = positions[k];
-        positions[k] = positions[k-1];
-        positions[k-1] = swap;
-      end
+    sort_four(positions);
   endfunction
 
+  // Draw a weight-4 codeword through position 127, the other three in 1..126
+  function void weight_four_through_last(output int positions [4]);
+    forever begin
+      int a;
+      int b;
+      int c;
+      a = $urandom_range(1, 126);
+      b = $urandom_range(1, 126);
+      if (a == b) continue;
+      c = position_of[column_of[a] ^ column_of[b]];
+      if (c == 0 || c == a || c == b) continue;
+      positions = '{a, b, c, 127};
+      break;
+    end
+    sort_four(positions);
+  endfunction
+
+  // Position 127 has no syndrome column, only the overall parity
   function bit is_codeword(int positions [4]);
     bit [6:0] syndrome;
     syndrome = 0;
-    foreach (positions[i]) syndrome ^= column_of[positions[i]];
+    foreach (positions[i]) if (positions[i] < 127) syndrome ^= column_of[positions[i]];
     return syndrome == 0;
   endfunction
 
@@ -119,16 +143,18 @@ class imt_erase_test;
     c.column_rule = c.full_columns >= COLUMN_COUNT;
   endfunction
 
-  function int column_depth(ref bit erased [16384], input int column);
-    int depth;
-    depth = 0;
-    for (int r = 0; r < 128; r++) depth += erased[128 * r + column];
-    return depth;
+  // Whether a kind must set the column rule (1), must not (0), or either (-1)
+  static function int rule_of(string kind);
+    case (kind)
+      "four_rows", "three_rows", "exact_four", "edge_run_132", "long_run": return 1;
+      "three_cols", "edge_run_131": return 0;
+      default: return -1;
+    endcase
   endfunction
 
-  // First column of the 20-lane group that holds column 127 of a row
-  function int group_start(imt_erase_case c, int row);
-    return 127 - (c.start + 128 * row + 127) % 20;
+  // Kinds whose last erase group runs into the next block
+  static function bit spills(string kind);
+    return kind == "three_cols" || kind == "edge_run_131" || kind == "edge_run_132";
   endfunction
 
   function void add_burst(imt_erase_case c, int first, int length);
@@ -149,7 +175,6 @@ class imt_erase_test;
   function bit draw(imt_erase_case c, ref bit erased [16384]);
     c.spec.erase_first.delete();
     c.spec.erase_length.delete();
-    c.omitted = -1;
     case (c.kind)
       "four_rows", "three_rows": begin
         int base;
@@ -160,54 +185,36 @@ class imt_erase_test;
           add_burst(c, 128 * c.rows[i] + c.columns[0], c.columns[3] - c.columns[0] + 1);
         add_random_bursts(c, $urandom_range(1, 2), 40);
       end
-      "short_column": begin
-        int short_rows;
-        // Full columns inside a row come in runs of 4, because row starts shift the 20-lane groups by 8 lanes. So
-        // end the 4 rows' groups at column 127, where a block start of 3 modulo 4 lets exactly one row start its
-        // group at column 125. Row 127 spills into the next block, so the other rows' spills stay below depth 4.
-        c.rows[0] = 127;
-        do begin
-          for (int i = 1; i < 4; i++) c.rows[i] = $urandom_range(1, 126);
-          short_rows = 0;
-          foreach (c.rows[i]) short_rows += (group_start(c, c.rows[i]) == 125);
-        end while (c.rows[1] == c.rows[2] || c.rows[2] == c.rows[3] || c.rows[1] == c.rows[3] || short_rows != 1);
-        c.columns = '{124, 125, 126, 127};
-        c.omitted = 0;
-        foreach (c.rows[i]) add_burst(c, 128 * c.rows[i] + 127, 1);
-        add_random_bursts(c, $urandom_range(1, 2), 40);
-      end
       "exact_four": begin
         int column;
-        int lowest;
-        int highest;
-        bit repeated;
-        // Rows whose groups around the column start 16 lanes apart share exactly 4 erased columns
+        // Put one group in each of two rows, which share exactly 4 columns when their grids lie 16 lanes apart
         column = $urandom_range(24, 100);
-        do begin
-          for (int i = 0; i < 4; i++) c.rows[i] = $urandom_range(1, 126);
-          lowest = 20;
-          highest = -1;
-          repeated = 0;
-          foreach (c.rows[i]) begin
-            int offset;
-            offset = (c.start + 128 * c.rows[i] + column) % 20;
-            if (offset < lowest) lowest = offset;
-            if (offset > highest) highest = offset;
-            for (int k = 0; k < i; k++) if (c.rows[k] == c.rows[i]) repeated = 1;
-          end
-        end while (repeated || highest - lowest != 16);
-        foreach (c.rows[i]) add_burst(c, 128 * c.rows[i] + column, 1);
+        c.rows[0] = $urandom_range(1, 126);
+        do c.rows[1] = $urandom_range(1, 126); while (c.rows[1] == c.rows[0]);
+        add_burst(c, 128 * c.rows[0] + column, 1);
+        add_burst(c, 128 * c.rows[1] + column + $urandom_range(0, 38) - 19, 1);
+        add_random_bursts(c, $urandom_range(0, 1), 40);
       end
+      "three_cols": begin
+        // Groups of two rows share a multiple of 4 columns unless both end at column 127, and only row 127 does so
+        // without wrapping into the next row. So erase the last group of row 127 and of one other row of a weight-4
+        // row word through row 127. At block starts of 3 modulo 4 the later of the two groups can start at
+        // column 125, leaving exactly 3 columns with 2 erased positions.
+        weight_four_through_last(c.rows);
+        c.columns = '{position_of[column_of[125] ^ column_of[126]], 125, 126, 127};
+        sort_four(c.columns);
+        add_burst(c, 128 * c.rows[$urandom_range(0, 2)] + 127, 1);
+        add_burst(c, 128 * 127 + 127, 1);
+        add_random_bursts(c, $urandom_range(0, 1), 40);
+      end
+      "edge_run_131": add_burst(c, 16384 - EDGE_RUN_SHORT, EDGE_RUN_SHORT);
+      "edge_run_132": add_burst(c, 16384 - EDGE_RUN_LONG, EDGE_RUN_LONG);
       "long_run": begin
         int groups;
         int first_group;
-        int head;
-        int tail;
-        groups = (cases.size() % 6 == 0) ? LONG_RUN_MAX / 20 : $urandom_range(12, LONG_RUN_MAX / 20);
+        groups = (long_runs_built == 0) ? LONG_RUN_MAX / 20 : $urandom_range(7, LONG_RUN_MAX / 20);
         first_group = $urandom_range((c.start + 64) / 20 + 1, (c.start + 16364) / 20 - groups);
-        head = $urandom_range(0, 19);
-        tail = $urandom_range(0, 19);
-        add_burst(c, 20 * first_group + head - c.start, 20 * (groups - 1) + tail - head + 1);
+        add_burst(c, 20 * first_group + $urandom_range(0, 19) - c.start, 20 * (groups - 1) + 1);
       end
       default: add_random_bursts(c, $urandom_range(2, 4), 120);
     endcase
@@ -215,22 +222,20 @@ class imt_erase_test;
     count_columns(c, erased);
 
     // Keep the draw only when it makes the intended case
+    if (c.erased > erase_limit) return 0;
     case (c.kind)
       "four_rows": begin
         bit payload_hit;
         payload_hit = 0;
         foreach (c.rows[i]) foreach (c.columns[k]) if (c.rows[i] < 120 && c.columns[k] < 120) payload_hit = 1;
-        return c.column_rule && c.erased <= erase_limit && payload_hit;
+        return c.column_rule && payload_hit;
       end
-      "three_rows": return !c.column_rule && c.erased <= erase_limit;
-      "exact_four": return c.full_columns == COLUMN_COUNT && c.deepest == COLUMN_DEPTH && c.erased <= erase_limit;
-      "short_column": begin
-        foreach (c.columns[k])
-          if (column_depth(erased, c.columns[k]) != ((k == c.omitted) ? COLUMN_DEPTH - 1 : COLUMN_DEPTH)) return 0;
-        return !c.column_rule && c.erased <= erase_limit;
-      end
-      "long_run": return c.erased <= LONG_RUN_MAX && c.deepest < COLUMN_DEPTH && c.erased <= erase_limit;
-      default: return c.erased <= erase_limit;
+      "three_rows", "long_run": return c.column_rule;
+      "exact_four": return c.full_columns == COLUMN_COUNT && c.deepest == COLUMN_DEPTH;
+      "three_cols": return c.full_columns == COLUMN_COUNT - 1;
+      "edge_run_131": return c.erased == EDGE_RUN_SHORT && c.full_columns == EDGE_RUN_SHORT - 128;
+      "edge_run_132": return c.erased == EDGE_RUN_LONG && c.full_columns == EDGE_RUN_LONG - 128;
+      default: return 1;
     endcase
   endfunction
 
@@ -265,25 +270,31 @@ class imt_erase_test;
     c.spec = test.spec();
     c.start = st.llr.size();
     c.spill = (spill_until > c.start) ? spill_until - c.start : 0;
-    if (kind == "short_column" && c.start % 4 != 3) begin
-      env.fail($sformatf("a short_column block needs a start of 3 modulo 4, not %0d", c.start));
+
+    // Check the block start that the kind needs
+    if ((kind == "three_cols" && c.start % 4 != 3) ||
+        (kind == "edge_run_131" && (c.start + 16384 - EDGE_RUN_SHORT) % 20 != 0) ||
+        (kind == "edge_run_132" && (c.start + 16384 - EDGE_RUN_LONG) % 20 != 0)) begin
+      env.fail($sformatf("a %0s block cannot start at %0d", kind, c.start));
       return c;
     end
     tries = 0;
     while (!draw(c, erased)) begin
       tries++;
       if (tries == 2000) begin
-        env.fail($sformatf("no %0s block could be drawn", kind));
+        env.fail($sformatf("no %0s block could be drawn at %0d (spill %0d, erased %0d, columns %0d)", kind, c.start, c.spill, c.erased, c.full_columns));
         break;
       end
     end
+    if (kind == "long_run") long_runs_built++;
     if (st.add_block(c.spec) != c.start) env.fail("block start moved while building");
     foreach (c.spec.erase_first[i])
       if ((c.start + c.spec.erase_first[i] + c.spec.erase_length[i] - 1) / 20 * 20 + 20 > spill_until)
         spill_until = (c.start + c.spec.erase_first[i] + c.spec.erase_length[i] - 1) / 20 * 20 + 20;
-    if ((kind == "four_rows" || kind == "three_rows") && !(is_codeword(c.rows) && is_codeword(c.columns)))
-      env.fail("a drawn weight-4 word is not a codeword");
-    if (kind == "four_rows" || kind == "three_rows" || kind == "short_column") cover_product(st, c, erased);
+    if ((kind == "four_rows" || kind == "three_rows" || kind == "three_cols") &&
+        !(is_codeword(c.rows) && is_codeword(c.columns)))
+      env.fail($sformatf("a drawn weight-4 word of a %0s block is not a codeword", kind));
+    if (kind == "four_rows" || kind == "three_rows" || kind == "three_cols") cover_product(st, c, erased);
     cases.push_back(c);
     case_at[c.start] = c;
     return c;
@@ -293,6 +304,7 @@ class imt_erase_test;
   function void expect_flags(imt_stream st, imt_erase_case c);
     bit erased [16384];
     int total;
+    int rule;
     total = 0;
     for (int k = 0; k < 16384; k++) begin
       int p;
@@ -308,7 +320,8 @@ class imt_erase_test;
     end
     count_columns(c, erased);
     c.mean = total >> 14;
-    if ((c.kind == "four_rows" || c.kind == "exact_four") != c.column_rule && c.kind != "random")
+    rule = rule_of(c.kind);
+    if (rule >= 0 && rule != c.column_rule)
       env.fail($sformatf("%0s block at %0d: the packed stream %0s the column rule", c.kind, c.start,
                          c.column_rule ? "sets" : "does not set"));
     c.low_confidence = c.mean < floor_value || c.erased > erase_limit || c.column_rule;
@@ -326,6 +339,7 @@ class imt_erase_test;
     case_at.delete();
     env.seen.delete();
     spill_until = 0;
+    long_runs_built = 0;
     st = new();
     st.add_noise(prefix);
     foreach (kinds[i]) void'(build_case(st, kinds[i]));
@@ -362,71 +376,116 @@ class imt_erase_test;
       if (clean && s.payload != c.spec.payload)
         env.fail($sformatf("%0s block at %0d: clean with %0d payload bits wrong", c.kind, c.start,
                            $countones(s.payload ^ c.spec.payload)));
-      if (c.kind == "four_rows" && clean)
-        env.fail($sformatf("block at %0d: erasures over a weight-16 codeword reported clean", c.start));
+      if (rule_of(c.kind) == 1 && clean)
+        env.fail($sformatf("%0s block at %0d: reported clean under the column rule", c.kind, c.start));
+
+      // One burst of up to 256 bits on a clean channel must leave the payload intact
+      if ((c.kind == "edge_run_131" || c.kind == "edge_run_132") && s.payload != c.spec.payload)
+        env.fail($sformatf("%0s block at %0d: %0d payload bits wrong after one burst", c.kind, c.start,
+                           $countones(s.payload ^ c.spec.payload)));
       if (c.kind == "four_rows" && low_confidence && !clean) imt_cover::hit("low_conf_cols");
+      if (c.kind == "three_rows" && low_confidence && !clean) imt_cover::hit("low_conf_three_rows");
       if (c.kind == "exact_four" && low_confidence && !clean) imt_cover::hit("low_conf_exact_four");
-      if (c.kind == "three_rows" && !low_confidence) imt_cover::hit("not_low_conf_three_cols");
-      if (c.kind == "short_column" && !low_confidence) imt_cover::hit("not_low_conf_short_column");
-      if (c.kind == "long_run" && !low_confidence) imt_cover::hit("not_low_conf_long_run");
-      if (c.kind == "long_run" && c.erased >= 380) imt_cover::hit("long_run_380");
+      if (c.kind == "three_cols" && !low_confidence) imt_cover::hit("not_low_conf_three_cols");
+      if (c.kind == "edge_run_131" && !low_confidence) imt_cover::hit("not_low_conf_run_131");
+      if (c.kind == "edge_run_132" && low_confidence && !clean) imt_cover::hit("low_conf_run_132");
+      if (c.kind == "long_run" && low_confidence && !clean) imt_cover::hit("low_conf_long_run");
+      if (c.kind == "long_run" && c.erased >= LONG_RUN_MAX) imt_cover::hit("long_run_380");
     end
     foreach (cases[i]) if (!cases[i].released) env.fail($sformatf("%0s block at %0d never came out", cases[i].kind, cases[i].start));
   endfunction
 
-  // Shuffle the kinds so that no short_column block follows another, whose row 127 group spills into it
-  function void shuffle(ref string kinds [$]);
-    bit adjacent;
-    do begin
-      for (int i = kinds.size() - 1; i > 0; i--) begin
+  // Blocks of a stream that start at a given lane modulo 20
+  static function int slots_at(int prefix, int residue, int blocks);
+    int count;
+    count = 0;
+    for (int i = 0; i < blocks; i++) count += ((prefix + 16384 * i) % 20 == residue);
+    return count;
+  endfunction
+
+  // Place the edge runs on the blocks whose start suits them and shuffle the other kinds around them, so that no
+  // block whose group spills into the next block precedes another such block
+  function void arrange(int prefix, string run_kind, string others [$], ref string kinds [$]);
+    int residue;
+    int blocks;
+    residue = (run_kind == "edge_run_131") ? (EDGE_RUN_SHORT - 16384 % 20 + 20) % 20
+                                           : (EDGE_RUN_LONG - 16384 % 20 + 20) % 20;
+    blocks = others.size() + 2;
+    if (slots_at(prefix, residue, blocks) != 2) begin
+      env.fail($sformatf("the stream from lane %0d has no two blocks for %0s", prefix, run_kind));
+      return;
+    end
+    for (int tries = 0; tries < 1000; tries++) begin
+      string pool [$];
+      bit adjacent;
+      pool = others;
+      for (int i = pool.size() - 1; i > 0; i--) begin
         int k;
         string swap;
         k = $urandom_range(0, i);
-        swap = kinds[i];
-        kinds[i] = kinds[k];
-        kinds[k] = swap;
+        swap = pool[i];
+        pool[i] = pool[k];
+        pool[k] = swap;
       end
+      kinds.delete();
+      for (int i = 0; i < blocks; i++)
+        if ((prefix + 16384 * i) % 20 == residue) kinds.push_back(run_kind);
+        else kinds.push_back(pool.pop_front());
       adjacent = 0;
-      for (int i = 1; i < kinds.size(); i++) if (kinds[i] == "short_column" && kinds[i-1] == "short_column") adjacent = 1;
-    end while (adjacent);
+      for (int i = 1; i < blocks; i++) if (spills(kinds[i]) && spills(kinds[i-1])) adjacent = 1;
+      if (!adjacent) return;
+    end
+    env.fail($sformatf("no order of the kinds fits the stream from lane %0d", prefix));
   endfunction
 
   task erase_cols();
     int prefixes [4];
+    int candidates [$];
     int lanes;
+    string kinds [$];
     env.keep_seen = 1;
     test.write(12'h010, test.framer_value(8, 1, 5, 4));
 
-    // Start the streams at lanes 0 and 159 and two random lanes, each from its own lane class modulo 32
+    // Start each stream from its own lane class modulo 32, so that their blocks start at 20 distinct lanes. Runs
+    // that end at the block end need a start of 7 (131 positions) or 8 (132) modulo 20, and two blocks of each
+    // stream to have it.
     prefixes[0] = 0;
     prefixes[1] = 159;
-    prefixes[2] = 32 * $urandom_range(0, 4) + 4 * $urandom_range(0, 3) + 3;
-    prefixes[3] = 32 * $urandom_range(0, 4) + $urandom_range(17, 27);
-    for (int s = 0; s < 3; s++) begin
-      string kinds [$];
-      if (s == 0) kinds = '{"four_rows", "four_rows", "four_rows", "three_rows", "three_rows", "exact_four", "random",
-                            "random"};
-      else kinds = '{"four_rows", "four_rows", "four_rows", "three_rows", "short_column", "short_column",
-                     "short_column", "exact_four"};
-      shuffle(kinds);
-      run_stream(prefixes[s], kinds);
-    end
+    for (int p = 0; p < 160; p++) if (p % 32 inside {3, 7, 11, 15} && slots_at(p, 7, 8) == 2) candidates.push_back(p);
+    prefixes[2] = candidates[$urandom_range(0, candidates.size() - 1)];
+    candidates.delete();
+    for (int p = 0; p < 160; p++) if (p % 32 inside {20, 24} && slots_at(p, 8, 8) == 2) candidates.push_back(p);
+    prefixes[3] = candidates[$urandom_range(0, candidates.size() - 1)];
 
-    // One long run per block, with ERASE_LIMIT above its count
+    arrange(prefixes[0], "edge_run_132", '{"four_rows", "four_rows", "four_rows", "three_rows", "exact_four", "random"},
+            kinds);
+    run_stream(prefixes[0], kinds);
+    arrange(prefixes[1], "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "three_rows",
+                                           "exact_four"}, kinds);
+    run_stream(prefixes[1], kinds);
+    arrange(prefixes[2], "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "exact_four",
+                                           "random"}, kinds);
+    run_stream(prefixes[2], kinds);
+
+    // Long runs with ERASE_LIMIT above their count, so that only the column rule flags them
     erase_limit = 400;
     test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
-    run_stream(prefixes[3], '{"long_run", "long_run", "long_run", "long_run", "long_run", "long_run"});
+    arrange(prefixes[3], "edge_run_132", '{"long_run", "long_run", "long_run", "long_run", "long_run", "long_run"},
+            kinds);
+    run_stream(prefixes[3], kinds);
     erase_limit = 280;
     test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
 
     lanes = 0;
     foreach (lane_seen[i]) lanes += lane_seen[i];
     imt_cover::hit("erase_cols_start_lanes", lanes);
-    test.require("low_conf_cols", 9);
+    test.require("low_conf_cols", 7);
+    test.require("low_conf_three_rows", 2);
     test.require("low_conf_exact_four", 3);
     test.require("not_low_conf_three_cols", 4);
-    test.require("not_low_conf_short_column", 6);
-    test.require("not_low_conf_long_run", 6);
+    test.require("not_low_conf_run_131", 4);
+    test.require("low_conf_run_132", 4);
+    test.require("low_conf_long_run", 6);
     test.require("long_run_380");
     test.require("erase_cols_start_lanes", 20);
     test.require_latency();
