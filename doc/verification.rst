@@ -438,6 +438,17 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        its packed input by the rules of the chapter "Decoding algorithm",
        section "Conditioning", and a block reported clean must carry the sent
        payload.
+   * - top_two_rows
+     - A recorded block (``dv/tests/cases/two_rows_block.txt``) of noise at
+       5.25 dB with 280 erased positions, 260 of them in one run over two
+       rows, which once decoded to a weight-16 neighbour of the sent block and
+       was reported clean. It is framed after four clean blocks at a lane
+       where its erase flags fall on whole 20-lane groups, and three clean
+       blocks follow. The test checks that the recorded sent bits are a
+       codeword carrying the alignment word, expects the recorded block to be
+       low-confidence and not clean by its own count of erasure-full columns,
+       and prints how far its payload is from the sent one. Every other block
+       must be clean.
    * - top_tables
      - 30 blocks on a clean channel at input magnitude 4 with one erasure
        burst of 100 to 256 bits each, every third in the parity rows, under
@@ -602,6 +613,8 @@ parentheses, or not at all where no number is given.
      - top_erase_cols
    * - table_burst_exact (30)
      - top_tables
+   * - recorded_block_flagged
+     - top_two_rows
    * - low_confidence
      - top_review
    * - corrected
@@ -675,6 +688,12 @@ burst wipes two rows decodes to a weight-16 neighbour of the sent block and
 is reported clean, by the design and by the model alike. It is listed in
 ``dv/known_failures.list`` (interface specification, section "Low
 confidence").
+
+``top_two_rows`` replays that block. With the column depth of 2, the design
+and the model decode it to the same neighbour after 5 passes, 285 corrected
+bits and 12 payload bits off the sent block, and flag it low-confidence, so
+it is not clean (``tools/sim.sh top_two_rows 1``). The Verilator build of
+``top_random_long`` was not run again under that rule.
 
 The tests added for the quality drop by the decoded alignment field
 (``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to

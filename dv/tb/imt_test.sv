@@ -54,6 +54,7 @@ class imt_test;
       "top_long":    long_run();
       "top_erasure": erasure();
       "top_erase_cols": erase_cols_run();
+      "top_two_rows": two_rows();
       "top_tables":  tables_run();
       "top_latency": latency();
       "ber":         ber_run();
@@ -589,6 +590,166 @@ class imt_test;
     require("erasure_short_run_clean", 6);
     require("erasure_long_run_flagged", 6);
     require_latency();
+  endtask
+
+  // Read a recorded block: position, input LLR code, erase flag and sent bit on each line
+  function bit read_recorded(string path, ref bit [4:0] llr [16384], ref bit erase [16384], ref bit sent [16384]);
+    int handle;
+    int count;
+    string line;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      env.fail($sformatf("cannot open %0s", path));
+      return 0;
+    end
+    count = 0;
+    while ($fgets(line, handle) > 0) begin
+      int position;
+      int code;
+      int flag;
+      int value;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if ($sscanf(line, "%d %d %d %d", position, code, flag, value) != 4 || position != count || count >= 16384 ||
+          code < -16 || code > 15 || flag < 0 || flag > 1 || value < 0 || value > 1) begin
+        env.fail($sformatf("%0s: cannot read line %0d: %0s", path, count, line));
+        $fclose(handle);
+        return 0;
+      end
+      llr[count] = code[4:0];
+      erase[count] = flag;
+      sent[count] = value;
+      count++;
+    end
+    $fclose(handle);
+    if (count != 16384) begin
+      env.fail($sformatf("%0s holds %0d positions, not 16384", path, count));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Replay the recorded block whose erased rows let the decoder reach a weight-16 neighbour
+  task two_rows();
+    localparam int COLUMN_DEPTH = 2;
+    localparam int COLUMN_COUNT = 4;
+    string path;
+    bit [4:0] llr [16384];
+    bit erase [16384];
+    bit sent [16384];
+    bit [14399:0] info;
+    bit [127:0] rows [128];
+    int depth [128];
+    imt_stream st;
+    imt_block_spec recorded;
+    int prefix;
+    int start;
+    int erased;
+    int full_columns;
+    int total;
+    int mean;
+    int first_erased;
+    bit expect_low;
+    bit found;
+    if (!$value$plusargs("block=%s", path)) path = "dv/tests/cases/two_rows_block.txt";
+    if (!read_recorded(path, llr, erase, sent)) return;
+
+    // Rebuild the information bits from the sent block and check the block is their codeword
+    for (int r = 0; r < 120; r++) for (int c = 0; c < 120; c++) info[120 * r + c] = sent[128 * r + c];
+    imt_code::encode_block(info, rows);
+    for (int k = 0; k < 16384; k++)
+      if (rows[k / 128][k % 128] != sent[k]) begin
+        env.fail($sformatf("the sent bits of the recorded block are not a codeword (position %0d)", k));
+        return;
+      end
+    if (info[63:0] != env.regs.align) begin
+      env.fail($sformatf("the recorded block carries alignment word 0x%016h", info[63:0]));
+      return;
+    end
+
+    // Count erased positions, erasure-full columns and the conditioned mean at the reset GAIN of 8
+    foreach (depth[i]) depth[i] = 0;
+    erased = 0;
+    total = 0;
+    first_erased = -1;
+    for (int k = 0; k < 16384; k++) begin
+      int code;
+      int magnitude;
+      code = $signed(llr[k]);
+      if (code < -15) code = -15;
+      magnitude = (((code < 0) ? -code : code) * 8 + 4) >> 3;
+      if (magnitude > 15) magnitude = 15;
+      if (erase[k]) begin
+        erased++;
+        depth[k % 128]++;
+        if (first_erased < 0) first_erased = k;
+      end else total += magnitude;
+    end
+    full_columns = 0;
+    foreach (depth[i]) if (depth[i] >= COLUMN_DEPTH) full_columns++;
+    mean = total >> 14;
+    expect_low = mean < 1 || erased > 280 || full_columns >= COLUMN_COUNT;
+    $display("recorded block: %0d erased positions, %0d columns with %0d or more, mean %0d, %0s", erased,
+             full_columns, COLUMN_DEPTH, mean, expect_low ? "low-confidence" : "confident");
+
+    // Frame four clean blocks, the recorded one where its erased groups match the flag groups, and three more
+    st = new();
+    prefix = (first_erased >= 0) ? (20 * $urandom_range(0, 7) + 20 - (4 * 16384 + first_erased) % 20) % 160 : 0;
+    st.add_noise(prefix);
+    add_blocks(st, 4);
+    start = st.llr.size();
+    for (int k = 0; k < 16384; k++) begin
+      st.llr.push_back(llr[k]);
+      st.erase.push_back(erase[k]);
+    end
+    recorded = spec();
+    recorded.payload = info[14399:64];
+    st.block_start.push_back(start);
+    st.blocks.push_back(recorded);
+    add_blocks(st, 3);
+    st.pack();
+    for (int k = 0; k < 16384; k++) begin
+      int p;
+      p = start + k;
+      if (st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20] != erase[k]) begin
+        env.fail($sformatf("the erase flags cannot carry the recorded erasures at position %0d from lane %0d", k,
+                           start % 160));
+        return;
+      end
+    end
+    env.keep_seen = 1;
+    progress($sformatf("recorded block at %0d (lane %0d) between clean blocks", start, start % 160));
+    play(st);
+    drain();
+
+    // Check the recorded block by the rules and every other block against its sent payload
+    found = 0;
+    foreach (env.seen[i]) begin
+      imt_seen_block released;
+      bit clean;
+      bit low_confidence;
+      int off;
+      released = env.seen[i];
+      clean = released.status[IMT_ST_CLEAN];
+      low_confidence = released.status[IMT_ST_LOW_CONF];
+      if (released.block.start != start) begin
+        if (!clean) env.fail($sformatf("clean block at %0d: status 0x%08h", released.block.start, released.status));
+        continue;
+      end
+      found = 1;
+      off = $countones(released.payload ^ recorded.payload);
+      $display("recorded block out: status 0x%08h, model 0x%08h, %0d payload bits off the sent block", released.status,
+               released.block.status, off);
+      if (low_confidence != expect_low)
+        env.fail($sformatf("recorded block: low_confidence %0d, expected %0d", low_confidence, expect_low));
+      if (clean && (expect_low || off != 0))
+        env.fail($sformatf("recorded block reported clean with %0d payload bits off the sent block", off));
+      if (low_confidence && !clean) imt_cover::hit("recorded_block_flagged");
+    end
+    if (!found) env.fail($sformatf("the recorded block at %0d never came out", start));
+    require("recorded_block_flagged");
+    require_blocks(6);
+    require_latency();
+    env.check_counters();
   endtask
 
   task latency();
