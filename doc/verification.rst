@@ -415,7 +415,11 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        dropped, and leaves the next word 0 held while ALIGN is written.
    * - top_regs
      - Reset values, read-back, ``pslverr``, W1C, mask and ``irq``,
-       snapshots and clear against the model
+       snapshots and clear against the model. In traffic, two consecutive
+       input words carry 3 and 5 erase flags, and a snapshot whose access
+       phase is two cycles after the first word must hold its 3 flags and not
+       the 5 of the second (chapter "Interface specification", section
+       "Counters"). A later snapshot must hold all 8.
    * - top_long
      - 2,000 back-to-back blocks in loopback (DR7). Every framed block comes
        out once, in order, at latency L_REL, with the status of an
@@ -627,7 +631,7 @@ parentheses, or not at all where no number is given.
      - top_resets
    * - first_access_apb, first_access_rx, first_access_tx, first_access_tx_discard
      - top_resets
-   * - counter_checked
+   * - counter_checked, erase_flags_snapshot_delay
      - top_regs
    * - erase_lock_write.flagged.miss.table_write, burst.past_256, marker.broken, band_passes_clean.clean.p3.clean
      - top_random, top_random_long

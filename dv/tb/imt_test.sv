@@ -1254,6 +1254,66 @@ class imt_test;
     env.check_counters();
   endtask
 
+  // Time a snapshot two cycles after a word with erase flags, which is one cycle after the next such word
+  task erase_flags_delay();
+    localparam int SNAPSHOT_DELAY = 2;
+    imt_apb_request snapshot;
+    bit [11:0] counter_address;
+    bit [31:0] count_before;
+    bit [31:0] count_held;
+    bit [31:0] count_after;
+    bit [7:0] first_flags;
+    bit [7:0] second_flags;
+    bit on_time;
+    int percent;
+    int at;
+
+    // Stop the random flags and let those already sent reach the counter
+    percent = env.rxd.erase_percent;
+    env.rxd.erase_percent = 0;
+    env.wait_cycles(40);
+    counter_address = IMT_REG_CNT_BASE + 12'(4 * IMT_CNT_ERASE_FLAGS);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_before);
+
+    // Use 3 and 5 flags, so the count tells which of the two words the snapshot holds
+    at = env.cycle + 8;
+    first_flags = 8'h07 << $urandom_range(0, 5);
+    second_flags = 8'h1F << $urandom_range(0, 3);
+    env.rxd.erase_at[at] = first_flags;
+    env.rxd.erase_at[at + 1] = second_flags;
+    snapshot = env.apb.post(1, IMT_REG_CNT_CTRL, 32'h1, at + SNAPSHOT_DELAY);
+
+    // Check both words reached the port
+    wait_cycle_end(at, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == first_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", at, first_flags));
+    wait_cycle_end(at + 1, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == second_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", at + 1, second_flags));
+    env.rxd.erase_at.delete();
+    wait (snapshot.done);
+    if (snapshot.done_cycle != at + SNAPSHOT_DELAY)
+      env.fail($sformatf("the snapshot timed for cycle %0d completed in cycle %0d", at + SNAPSHOT_DELAY,
+                         snapshot.done_cycle));
+    env.apb.read(counter_address, count_held);
+
+    // Take a later snapshot, which holds both words
+    env.wait_cycles(20);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_after);
+    progress($sformatf("erase flags in cycles %0d and %0d, ERASE_FLAGS rose by %0d in the snapshot of cycle %0d and by %0d later",
+                       at, at + 1, count_held - count_before, snapshot.done_cycle, count_after - count_before));
+    if (count_held - count_before != $countones(first_flags))
+      env.fail($sformatf("the snapshot of cycle %0d holds %0d erase flags, expected the %0d of cycle %0d and none of cycle %0d",
+                         snapshot.done_cycle, count_held - count_before, $countones(first_flags), at, at + 1));
+    else if (count_after - count_before != $countones(first_flags) + $countones(second_flags))
+      env.fail($sformatf("the later snapshot holds %0d erase flags, expected %0d", count_after - count_before,
+                         $countones(first_flags) + $countones(second_flags)));
+    else imt_cover::hit("erase_flags_snapshot_delay");
+    env.rxd.erase_percent = percent;
+  endtask
+
   task regs_test();
     bit [31:0] value;
     bit [11:0] addresses [$];
@@ -1282,6 +1342,7 @@ class imt_test;
     env.rxd.erase_percent = 3;
     while (env.blocks_out < 6) env.wait_cycles(64);
     env.check_counters();
+    erase_flags_delay();
     write(12'h01C, 32'h3f);
     env.apb.read(12'h01C, value);
     write(12'h024, 32'h3);
@@ -1294,6 +1355,7 @@ class imt_test;
     env.wait_cycles(700);
     env.check_counters();
     require("counter_checked", 40);
+    require("erase_flags_snapshot_delay");
   endtask
 
   task erase_cols_run();
