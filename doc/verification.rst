@@ -534,7 +534,8 @@ column 125. Inside a block a run is a whole number of groups, so the runs of
 131 and 132 positions end at the block end and need block starts of 7 and 8
 modulo 20. The test places the edge runs on the blocks that start there and
 shuffles the other kinds around them. A three_cols or edge run block spills
-its last group into the next block, so no such block follows another.
+its last group into the next block, so no such block follows another, and
+the random start lanes are drawn among those where such an order exists.
 
 .. list-table::
    :header-rows: 1

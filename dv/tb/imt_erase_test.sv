@@ -403,18 +403,21 @@ class imt_erase_test;
     return count;
   endfunction
 
+  // Start lane modulo 20 of the blocks whose last groups make an edge run
+  static function int run_residue(string run_kind);
+    int length;
+    length = (run_kind == "edge_run_131") ? EDGE_RUN_SHORT : EDGE_RUN_LONG;
+    return (length - 16384 % 20 + 20) % 20;
+  endfunction
+
   // Place the edge runs on the blocks whose start suits them and shuffle the other kinds around them, so that no
   // block whose group spills into the next block precedes another such block
-  function void arrange(int prefix, string run_kind, string others [$], ref string kinds [$]);
+  function bit arrange(int prefix, string run_kind, string others [$], ref string kinds [$]);
     int residue;
     int blocks;
-    residue = (run_kind == "edge_run_131") ? (EDGE_RUN_SHORT - 16384 % 20 + 20) % 20
-                                           : (EDGE_RUN_LONG - 16384 % 20 + 20) % 20;
+    residue = run_residue(run_kind);
     blocks = others.size() + 2;
-    if (slots_at(prefix, residue, blocks) != 2) begin
-      env.fail($sformatf("the stream from lane %0d has no two blocks for %0s", prefix, run_kind));
-      return;
-    end
+    if (slots_at(prefix, residue, blocks) != 2) return 0;
     for (int tries = 0; tries < 1000; tries++) begin
       string pool [$];
       bit adjacent;
@@ -433,52 +436,67 @@ class imt_erase_test;
         else kinds.push_back(pool.pop_front());
       adjacent = 0;
       for (int i = 1; i < blocks; i++) if (spills(kinds[i]) && spills(kinds[i-1])) adjacent = 1;
-      if (!adjacent) return;
+      if (!adjacent) return 1;
     end
-    env.fail($sformatf("no order of the kinds fits the stream from lane %0d", prefix));
+    return 0;
+  endfunction
+
+  // Lanes of the given classes modulo 32
+  static function void lanes_of(int classes [$], ref int lanes [$]);
+    lanes.delete();
+    for (int p = 0; p < 160; p++) foreach (classes[i]) if (p % 32 == classes[i]) lanes.push_back(p);
+  endfunction
+
+  // Take one of the start lanes, in random order, on which the kinds can be arranged
+  function int choose_start(int lanes [$], string run_kind, string others [$], ref string kinds [$]);
+    for (int i = lanes.size() - 1; i > 0; i--) begin
+      int k;
+      int swap;
+      k = $urandom_range(0, i);
+      swap = lanes[i];
+      lanes[i] = lanes[k];
+      lanes[k] = swap;
+    end
+    foreach (lanes[i]) if (arrange(lanes[i], run_kind, others, kinds)) return lanes[i];
+    env.fail($sformatf("no start lane fits %0d blocks with two %0s blocks", others.size() + 2, run_kind));
+    return 0;
   endfunction
 
   task erase_cols();
-    int prefixes [4];
-    int candidates [$];
-    int lanes;
+    int prefix;
+    int lanes [$];
+    int distinct;
     string kinds [$];
     env.keep_seen = 1;
     test.write(12'h010, test.framer_value(8, 1, 5, 4));
 
-    // Start each stream from its own lane class modulo 32, so that their blocks start at 20 distinct lanes. Runs
-    // that end at the block end need a start of 7 (131 positions) or 8 (132) modulo 20, and two blocks of each
-    // stream to have it.
-    prefixes[0] = 0;
-    prefixes[1] = 159;
-    for (int p = 0; p < 160; p++) if (p % 32 inside {3, 7, 11, 15} && slots_at(p, 7, 8) == 2) candidates.push_back(p);
-    prefixes[2] = candidates[$urandom_range(0, candidates.size() - 1)];
-    candidates.delete();
-    for (int p = 0; p < 160; p++) if (p % 32 inside {20, 24} && slots_at(p, 8, 8) == 2) candidates.push_back(p);
-    prefixes[3] = candidates[$urandom_range(0, candidates.size() - 1)];
-
-    arrange(prefixes[0], "edge_run_132", '{"four_rows", "four_rows", "four_rows", "three_rows", "exact_four", "random"},
-            kinds);
-    run_stream(prefixes[0], kinds);
-    arrange(prefixes[1], "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "three_rows",
-                                           "exact_four"}, kinds);
-    run_stream(prefixes[1], kinds);
-    arrange(prefixes[2], "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "exact_four",
-                                           "random"}, kinds);
-    run_stream(prefixes[2], kinds);
+    // Start the streams at lanes 0 and 159 and at two random lanes, each from its own class modulo 32, so that
+    // their blocks start at 20 distinct lanes. Runs that end at the block end need blocks that start at 7 (131
+    // positions) or 8 (132) modulo 20, and a stream with three_cols blocks needs room for them between the runs.
+    prefix = choose_start('{0}, "edge_run_132", '{"four_rows", "four_rows", "four_rows", "three_rows", "exact_four",
+                                                   "random"}, kinds);
+    run_stream(prefix, kinds);
+    prefix = choose_start('{159}, "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "three_rows",
+                                                     "exact_four"}, kinds);
+    run_stream(prefix, kinds);
+    lanes_of('{3, 7, 11, 15}, lanes);
+    prefix = choose_start(lanes, "edge_run_131", '{"three_cols", "three_cols", "four_rows", "four_rows", "exact_four",
+                                                  "random"}, kinds);
+    run_stream(prefix, kinds);
 
     // Long runs with ERASE_LIMIT above their count, so that only the column rule flags them
     erase_limit = 400;
     test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
-    arrange(prefixes[3], "edge_run_132", '{"long_run", "long_run", "long_run", "long_run", "long_run", "long_run"},
-            kinds);
-    run_stream(prefixes[3], kinds);
+    lanes_of('{20, 24}, lanes);
+    prefix = choose_start(lanes, "edge_run_132", '{"long_run", "long_run", "long_run", "long_run", "long_run",
+                                                  "long_run"}, kinds);
+    run_stream(prefix, kinds);
     erase_limit = 280;
     test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
 
-    lanes = 0;
-    foreach (lane_seen[i]) lanes += lane_seen[i];
-    imt_cover::hit("erase_cols_start_lanes", lanes);
+    distinct = 0;
+    foreach (lane_seen[i]) distinct += lane_seen[i];
+    imt_cover::hit("erase_cols_start_lanes", distinct);
     test.require("low_conf_cols", 7);
     test.require("low_conf_three_rows", 2);
     test.require("low_conf_exact_four", 3);
