@@ -697,8 +697,10 @@ confidence").
 ``top_two_rows`` replays that block. With the column depth of 2, the design
 and the model decode it to the same neighbour after 5 passes, 285 corrected
 bits and 12 payload bits off the sent block, and flag it low-confidence, so
-it is not clean (``tools/sim.sh top_two_rows 1``). The Verilator build of
-``top_random_long`` was not run again under that rule.
+it is not clean (``tools/sim.sh top_two_rows 1``, and the same in
+Verilator). A Verilator build with the flags of ``make coverage`` then ran
+``top_random_long`` seed 1 to its end without an error, on the same stream up
+to that block.
 
 The tests added for the quality drop by the decoded alignment field
 (``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
