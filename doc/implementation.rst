@@ -104,11 +104,11 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized seven times with ``make synth``, the first
-two on 8 threads and the last five on 4, 4, 6, 4 and 4 threads, and every unit
+The full design was synthesized eight times with ``make synth``, the first
+two on 8 threads and the last six on 4, 4, 6, 4, 4 and 4 threads, and every unit
 alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
-running other jobs at a load of 30 to 60 on 8 cores during these runs, so the
-runtimes are upper bounds. A negative slack is a failing path, and such paths
+running other jobs during these runs, at a load of 30 to 60 on 8 cores for
+runs 1 to 7 and of 6 to 10 for run 8, so the runtimes are upper bounds. A negative slack is a failing path, and such paths
 are fixed in the RTL, never by relaxing the clock.
 
 .. list-table:: Full design (``make synth``)
@@ -121,7 +121,8 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 4
      - Run 5
      - Run 6
-     - Run 7 (release)
+     - Run 7
+     - Run 8 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -130,11 +131,13 @@ are fixed in the RTL, never by relaxing the clock.
      - +183.7
      - +54.0
      - +154.1
+     - +267.2
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
      - 0
      - 0
@@ -146,6 +149,7 @@ are fixed in the RTL, never by relaxing the clock.
      - +10
      - 0
      - +2
+     - +17
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -154,6 +158,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 2,813,123
      - 2,824,506
      - 2,842,840
+     - 2,843,513
    * - Flops
      - 644,198
      - 644,589
@@ -162,7 +167,9 @@ are fixed in the RTL, never by relaxing the clock.
      - 646,468
      - 646,465
      - 654,536
+     - 654,408
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -178,6 +185,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 427,078.3
      - 428,118.1
      - 431,736.6
+     - 431,385.0
    * - Runtime (s)
      - 880
      - 588
@@ -186,6 +194,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 837
      - 293
      - 316
+     - 390
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -194,6 +203,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 7,555
      - 7,063
      - 7,511
+     - 7,449
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -217,13 +227,53 @@ constraints with the port reference pin described under "Constraints", and
 its worst path runs from the quality drop to the end-of-block count of the
 lock module.
 
-Run 7 is the release design, on commit f47ad29. It took the erasure column
-rule of the conditioner and the zero-reliability rule of the SISO lane, which
-came after run 6. Its worst path runs from the
-shadow flag of the lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its
-end-of-block count. The layout estimate of +2 ps is set by the path from the
-tag pipeline of the SISO lanes to the beta register of the iteration
-controller (``u_iter_ctl.siso_in_beta``).
+Run 7, on commit f47ad29, took the erasure column rule of the conditioner and
+the zero-reliability rule of the SISO lane, which came after run 6. Its worst
+path runs from the shadow flag of the lock module
+(``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block count. The layout
+estimate of +2 ps is set by the path from the tag pipeline of the SISO lanes
+to the beta register of the iteration controller (``u_iter_ctl.siso_in_beta``).
+The reports of run 7 were not kept.
+
+Run 8 is the release design, on commit 0734ce1. It took the erasure column
+counts of the conditioner at a depth of 2 with 2-bit counters, and the lock
+module without the unreachable wait of a pending hunt. No other RTL changed
+after run 7. The table gives its worst path and the path that sets its layout
+estimate, as ``paths.rpt`` and ``estimate.rpt`` of the run show them. Cells
+counts the cells between the start and end registers.
+
+.. list-table:: Worst paths of run 8
+   :header-rows: 1
+
+   * - Path
+     - Start point
+     - End point
+     - Slack (ps)
+     - Cells
+     - Largest fanouts
+   * - Worst slack
+     - ``u_rx_framer.u_quality.qd_drop_s3``
+     - ``u_rx_framer.u_lock.frm_eob_lane_q[0]``
+     - +267.2
+     - 27
+     - 326, 27, 23
+   * - Layout estimate
+     - ``u_siso.siso_tag_pipe[16][5]`` (bit 2 of the group)
+     - ``u_iter_ctl.siso_in_beta[4]``
+     - +17
+     - 29
+     - 374, 87, 70
+
+The quality drop and the shadow flag are both inputs of the shadow select of
+the framer's bound search (``take_shadow_early`` in ``imt_rx_framer_cand``),
+which drives some 360 multiplexer bits, so the worst framer path starts at one
+or the other from run to run and passes through that select. The other nine
+of the ten worst paths of run 8 also start at the quality drop, and end in the
+lock module or at the block marks of the delay line. The path of the layout
+estimate runs from the group field of the last tag stage through the early
+termination monitor (``imt_iter_term``), where the group selects the restart
+and the check-matrix columns of all 1,024 cross-syndrome bits, then through
+their zero test and the slot issue, which loads alpha, beta and the clip bound.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -236,19 +286,19 @@ controller (``u_iter_ctl.siso_in_beta``).
      - Flops
      - Area (um²)
    * - imt_rx_framer
-     - 256.0
+     - 70.7
      - 0
-     - 91
-     - 57,917
-     - 10,268
-     - 8,292.7
+     - 6
+     - 58,481
+     - 10,780
+     - 8,449.6
    * - imt_llr_cond
-     - 113.6
+     - 163.6
      - 0
-     - 121
-     - 26,766
-     - 4,338
-     - 3,655.2
+     - 249
+     - 25,952
+     - 4,210
+     - 3,546.9
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -299,10 +349,13 @@ controller (``u_iter_ctl.siso_in_beta``).
      - 1,110
      - 712.4
 
-The framer row was measured after its split and before its record sources
-were registered for run 5. The rows of the conditioner and the SISO lane are
-from the synthesis that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
-ran on commit f47ad29, with the RTL of run 7. The rows of ``imt_iter_ctl``,
+The rows of the framer and the conditioner are from the synthesis that
+``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"`` ran on commit 0734ce1,
+with the RTL of run 8. The framer alone has its worst path from the shadow
+flag of the lock module to its end-of-block count, through 34 cells, and the
+same path sets its estimate. The row of the SISO lane is from the synthesis
+that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"`` ran on commit
+f47ad29, with the RTL of runs 7 and 8. The rows of ``imt_iter_ctl``,
 ``imt_out`` and ``imt_regs`` are from before the FAIL_DIST field was added.
 The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
 ``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
@@ -328,7 +381,7 @@ Failing paths
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
 
-Runs 5, 6 and 7 have no failing path. The fixes are described under
+Runs 5 to 8 have no failing path. The fixes are described under
 "Results".
 
 Layout
@@ -465,18 +518,18 @@ Results
      - 95
      - 44
    * - ``imt_llr_cond``
-     - 31,044
+     - 30,088
      - 0
      - 0
-     - 639.3
-     - 9.8
-     - 1,183.1
-     - 0.8
-     - 3,958.4
+     - 656.5
+     - 12.6
+     - 1,199.2
+     - 1.5
+     - 3,838.2
      - yes
      - passed
-     - 121
-     - 22
+     - 138
+     - 23
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -504,18 +557,18 @@ Results
      - 436
      - 49
    * - ``imt_rx_framer``
-     - 68,744
+     - 68,548
      - 0
      - 0
-     - 589.0
-     - 10.6
-     - 1,155.9
-     - 4.5
-     - 9,193.5
+     - 510.1
+     - 10.0
+     - 1,123.6
+     - 4.4
+     - 9,181.2
      - yes
      - passed
-     - 204
-     - 66
+     - 214
+     - 68
    * - ``imt_out``
      - 16,306
      - 0
@@ -533,7 +586,7 @@ Results
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. The rows were measured by two calls of
+proof that of the routed-netlist proof. The rows were measured by three calls of
 ``make pnr`` on 4 threads (``NUM_CORES=4 SYNTH_THREADS=4``), and each call
 printed its table with ``scripts/pnr_report.py`` as its last step.
 
@@ -546,21 +599,30 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - Wall time
    * - ``make pnr``
      - 42065f8
-     - The eight units other than ``imt_llr_cond`` and ``imt_siso_lane``
+     - The seven units other than ``imt_llr_cond``, ``imt_siso_lane`` and
+       ``imt_rx_framer``
      - 32 min 28 s for all ten units
    * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
      - f47ad29
-     - ``imt_llr_cond`` and ``imt_siso_lane``
+     - ``imt_siso_lane``
      - 11 min 14 s
+   * - ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"``
+     - 0734ce1
+     - ``imt_llr_cond`` and ``imt_rx_framer``
+     - 7 min 55 s
 
-Both calls passed, and the times include synthesis and the proofs. The first
-call laid out all ten units in one run. Its conditioner and SISO lane passed
-too, and their rows were replaced after the erasure column rule of the
-conditioner and the zero-reliability rule of the lane were added. The sources
-of the other eight units are the same at both commits. The earlier layouts of
-one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same slacks,
-cells and areas as the first call. The machine was shared with other jobs, so
-the runtimes are upper bounds.
+All three calls passed, and the times include synthesis and the proofs. The
+first call laid out all ten units in one run, and every unit passed. The
+second call laid out the conditioner and the SISO lane again after the erasure
+column rule of the conditioner and the zero-reliability rule of the lane were
+added. The third laid out the conditioner and the framer again on the RTL of
+synthesis run 8, and its peak memory was 1.7 GB. The RTL of the other seven
+units is the same at all three commits, and that of the SISO lane at the last
+two, except for the erasure depth in the shared parameter file, which only the
+conditioner reads. The earlier layouts of one unit at a time
+(``make pnr PNR_UNITS=UNIT``) had given the same slacks, cells and areas as
+the first call. The machine was shared with other jobs, so the runtimes are
+upper bounds.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
@@ -758,11 +820,11 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 7 of ``make synth`` (section "Results"),
-2,842,840 cells of which 654,536 are flops, and 12 macros, on commit f47ad29.
+The release netlist is that of run 8 of ``make synth`` (section "Results"),
+2,843,513 cells of which 654,408 are flops, and 12 macros, on commit 0734ce1.
 The figures below were measured by ``make gate`` on it, with the same RTL, on
 a shared 8-core machine running other jobs, so the times are upper bounds.
-The whole target took 90 s of wall time. The netlists of runs 6, 5 and 3
+The whole target took 108 s of wall time. The netlists of runs 7, 6, 5 and 3
 passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
@@ -777,20 +839,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 42
-     - 4,014
+     - 51
+     - 3,985
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 44
-     - 4,014
+     - 52
+     - 4,078
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 3.7
-     - 408
+     - 4.2
+     - 351
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
