@@ -274,11 +274,13 @@ inside it too. The framer test now runs this case at UNLOCK_COUNT 1 and 2 and
 takes all three arms. The fourth arm waited on a pending grid position past
 one word. A drop sets that position only after a start marked one word ahead,
 so it is always due in the next word. ``make formal`` proves this for the lock
-module with every input free, and the arm has been removed. After these
-changes ``scripts/coverage.py --only framer`` measured 100.0% of the framer's
-lines and 98.7% of its branches from its own testbench. The two arms that it
-misses are the bounded hunt that goes on to verify, which the top-level tests
-took in the call above. The whole measurement has not been run again since.
+module with every input free, and the arm has been removed. The framer test
+also gained a verify miss below a true marker in the same word, whose hunt
+goes on to verify, an arm that only the top-level tests took before. On
+commit 0734ce1 ``scripts/coverage.py --only framer`` (the script of ``make
+coverage``, on 2 jobs) measured 100.0% of the framer's lines and branches
+from its own testbench. The measurement over all tests has not been run
+again since.
 The line of ``imt_tx.v`` not run is the ``default`` arm of the step state,
 which the two-bit register never reaches with its three states.
 
