@@ -176,7 +176,8 @@ Verify
     positions after e.
 Locked
     A block starts every 16,384 positions. Each block is framed whether its
-    marker matches or not. A marker miss is flagged in the status of that
+    marker matches or not, unless it would overlap the previous framed block
+    (below). A marker miss is flagged in the status of that
     block and counted. After UNLOCK_COUNT consecutive misses the block whose
     marker made the last miss is framed, completes, and is flagged lock-lost,
     and the framer returns to hunt with the positions after that block's
@@ -189,8 +190,15 @@ happens when the framer relocks while a lock-lost block is still arriving).
 It is not framed when the word holding its marker's last bit was accepted
 more than FRM_SPLIT_MAX (4) cycles after the word holding its first bit,
 because the block's first word has then already left the framer. In both
-cases the framer is locked all the same, and framing starts with the next
-block, 16,384 positions on. Matches seen inside a block that is still
+cases the framer is locked all the same, and framing starts with the first
+later block of the grid that starts after the last bit of the previous framed
+block. That is normally the next block, 16,384 positions on. A relock at a
+position before the start of a lock-lost block still arriving, which a
+FRAMER write with LOCK_COUNT at 1 can cause (chapter "Framer", section "Cases
+the interface leaves open"), leaves the next grid block inside that block
+too, and framing then starts 32,768 positions on. The marker of a grid block
+that is not framed is checked and counted like any other, and a miss on it,
+or the last miss, flags no block. Matches seen inside a block that is still
 arriving count toward lock as usual.
 
 rx_lock rises in cycle t + 4, where t is the cycle that accepted the word
