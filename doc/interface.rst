@@ -192,14 +192,14 @@ than FRM_SPLIT_MAX (4) cycles after the word holding its first bit, because
 the block's first word has then already left the framer. In both cases the
 framer is locked all the same, and framing starts with the first later block
 of the grid that starts after the last bit of the previous framed block. That
-is normally the next block, 16,384 positions on. A relock at a position before
-the start of a lock-lost block still arriving, which a FRAMER write with
-LOCK_COUNT at 1 can cause (chapter "Framer and conditioner", section "Cases
-the interface leaves open"), leaves the next grid block inside that block too,
-and framing then starts 32,768 positions on. The marker of a grid block that
-is not framed is checked and counted like any other, and a miss on it, or the
-last miss, flags no block. Matches seen inside a block that is still arriving
-count toward lock as usual.
+is normally the next block, 16,384 positions on. A FRAMER write with
+LOCK_COUNT at 1 just after a quality drop can also leave the next grid block
+at or before the last bit of the lock-lost block (chapter "Framer and
+conditioner", section "Cases the interface leaves open"), and framing then
+starts 32,768 positions on. The marker of a grid block that is not framed is
+checked and counted like any other, and a miss on it, or the last miss, flags
+no block. Matches seen inside a block that is still arriving count toward lock
+as usual.
 
 rx_lock rises in cycle t + 4, where t is the cycle that accepted the word
 holding the last bit of the marker that completed the lock. It falls in
