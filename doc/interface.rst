@@ -316,7 +316,9 @@ at least 4 of its 128 columns hold 2 or more erased positions each. Such a
 block is never clean, and its payload and the other status bits are output as
 for any other block. The default ERASE_LIMIT of 280 is the largest number of
 positions that one erasure burst of 256 bits can erase, because an erase flag
-covers 20 whole lanes.
+covers 20 whole lanes. Note that a block which the column rule leaves alone
+holds at most 131 erased positions, so ERASE_LIMIT decides a block only when
+it is set below 131.
 
 The column rule flags a block whose erasures leave the column code unable to
 correct. Every nonzero codeword of the product code has at least 4 columns of
@@ -333,8 +335,10 @@ flags (140 positions or more) is therefore low-confidence even when it decodes
 correctly, while a burst of up to 6 flags (120 positions) leaves it clean. The
 rule is a necessary condition only. Erasures and wrong signs together can
 still favour a wrong codeword, as any wrong signs can in a block without
-erasures, but the erasures under the rules above cover at most 7 of the 16
-positions of any weight-16 codeword when they form one run.
+erasures, but erasures that set none of the rules cover at most 7 of the 16
+positions of any weight-16 codeword. This holds for any number of bursts,
+because the 20-lane groups of one block start at columns that are equal
+mod 4, so two whole groups that share a column share 4 of them.
 
 Pass tables
 ~~~~~~~~~~~
