@@ -176,7 +176,8 @@ Verify
     positions after e.
 Locked
     A block starts every 16,384 positions. Each block is framed whether its
-    marker matches or not. A marker miss is flagged in the status of that
+    marker matches or not, unless it would overlap the previous framed block
+    (below). A marker miss is flagged in the status of that
     block and counted. After UNLOCK_COUNT consecutive misses the block whose
     marker made the last miss is framed, completes, and is flagged lock-lost,
     and the framer returns to hunt with the positions after that block's
@@ -186,12 +187,19 @@ The block at the position where the framer locks is the first one framed,
 with two exceptions. It is not framed when it would start at or before the
 last bit of the previous framed block, because framed blocks never overlap (this
 happens when the framer relocks while a lock-lost block is still arriving).
-It is not framed when the word holding its marker's last bit was accepted
-more than FRM_SPLIT_MAX (4) cycles after the word holding its first bit,
-because the block's first word has then already left the framer. In both
-cases the framer is locked all the same, and framing starts with the next
-block, 16,384 positions on. Matches seen inside a block that is still
-arriving count toward lock as usual.
+It is not framed when the word holding its marker's last bit was accepted more
+than FRM_SPLIT_MAX (4) cycles after the word holding its first bit, because
+the block's first word has then already left the framer. In both cases the
+framer is locked all the same, and framing starts with the first later block
+of the grid that starts after the last bit of the previous framed block. That
+is normally the next block, 16,384 positions on. A FRAMER write with
+LOCK_COUNT at 1 just after a quality drop can also leave the next grid block
+at or before the last bit of the lock-lost block (chapter "Framer and
+conditioner", section "Cases the interface leaves open"), and framing then
+starts 32,768 positions on. The marker of a grid block that is not framed is
+checked and counted like any other, and a miss on it, or the last miss, flags
+no block. Matches seen inside a block that is still arriving count toward lock
+as usual.
 
 rx_lock rises in cycle t + 4, where t is the cycle that accepted the word
 holding the last bit of the marker that completed the lock. It falls in
@@ -308,7 +316,9 @@ at least 4 of its 128 columns hold 2 or more erased positions each. Such a
 block is never clean, and its payload and the other status bits are output as
 for any other block. The default ERASE_LIMIT of 280 is the largest number of
 positions that one erasure burst of 256 bits can erase, because an erase flag
-covers 20 whole lanes.
+covers 20 whole lanes. Note that a block which the column rule leaves alone
+holds at most 131 erased positions, so ERASE_LIMIT decides a block only when
+it is set below 131.
 
 The column rule flags a block whose erasures leave the column code unable to
 correct. Every nonzero codeword of the product code has at least 4 columns of
@@ -325,8 +335,10 @@ flags (140 positions or more) is therefore low-confidence even when it decodes
 correctly, while a burst of up to 6 flags (120 positions) leaves it clean. The
 rule is a necessary condition only. Erasures and wrong signs together can
 still favour a wrong codeword, as any wrong signs can in a block without
-erasures, but the erasures under the rules above cover at most 7 of the 16
-positions of any weight-16 codeword when they form one run.
+erasures, but erasures that set none of the rules cover at most 7 of the 16
+positions of any weight-16 codeword. This holds for any number of bursts,
+because the 20-lane groups of one block start at columns that are equal
+mod 4, so two whole groups that share a column share 4 of them.
 
 Pass tables
 ~~~~~~~~~~~
