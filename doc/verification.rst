@@ -179,11 +179,11 @@ locked rate while the framer verifies rarely reaches lock again, so the
 hunting weights keep markers whole.
 
 ALIGN_LO and ALIGN_HI are written with their current value, because another
-word would stop every lock for the rest of the stream. The write still
-clears a candidate while the framer hunts. ERASE_LIMIT is never raised above
-its reset value, because a block with more erased positions than one burst
-of 256 bits can erase may decode to a wrong codeword whose syndromes are all
-zero.
+word would stop every lock for the rest of the stream. The write still clears
+a candidate while the framer hunts. ERASE_LIMIT keeps its reset value. Raising
+it would change no flag, because a block that the column rule leaves alone
+holds at most 131 erased positions (interface specification, section "Low
+confidence").
 
 The crossed mode is a weighted field of the block transaction
 (``cross_mode``: none 8, miss 3, slip 1 and match 2 while the framer is
@@ -680,19 +680,18 @@ Results
 -------
 
 Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
-states that the list gives, and the README gives the result of the release
-candidate's regression. Before the lane rule for positions with reliability
+states that the list gives, and the README gives the result of the release's
+regression. Before the lane rule for positions with reliability
 0, ``top_random_long`` failed as a known issue: on a clean channel, a block
 with one erasure burst and pass tables far above their reset values decoded
 to a wrong codeword that was reported clean. With the lane rule and the
 column rule of the low-confidence flag it passes in the simulator.
 
 In the Verilator build of ``make coverage``, whose random draw differs,
-``top_random_long`` seed 1 fails: a noisy block at 5.25 dB whose erasure
-burst wipes two rows decodes to a weight-16 neighbour of the sent block and
-is reported clean, by the design and by the model alike. It is listed in
-``dv/known_failures.list`` (interface specification, section "Low
-confidence").
+``top_random_long`` seed 1 once drew a noisy block at 5.25 dB whose erasure
+burst wipes two rows. At the earlier column depth of 4 the design and the
+model alike decoded it to a weight-16 neighbour of the sent block and reported
+it clean (chapter "Design review", finding R4-4).
 
 ``top_two_rows`` replays that block. With the column depth of 2, the design
 and the model decode it to the same neighbour after 5 passes, 285 corrected
