@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design by reviewers who worked concrete cases
 through it, again later by a second review of the plan against the
 requirements, a third time when the quality drop, the framer delay and the
-erasure limit changed for release 1.0, and a fourth time when the lane rule
-for positions without reliability and the erasure column rule were added.
+erasure limit changed for release 1.0, a fourth time when the lane rule
+for positions without reliability and the erasure column rule were added, and
+a fifth time when the column rule moved to a depth of 2.
 Each finding below holds for the plan as it stood. The fix is in
 the design and in this specification, and the test or run named in the last
 column fails without it. Tests are named as in ``dv/tests.list``.
@@ -199,8 +200,40 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        at columns 13, 29, 46 and 91, reported clean. The channel favours the
        sent block.
      - High
-     - None yet. A column rule at depth 2 (4 columns with 2 or more erased
-       positions each) would flag it, together with every burst of more than
-       about 131 positions. It is listed among the known issues.
-     - ``top_random_long`` seed 1 in the Verilator draw of ``make coverage``
-       (a known failure)
+     - A column is erasure-full at 2 erased positions instead of 4, so a
+       block with 4 such columns is low-confidence. Every single run of more
+       than 131 positions sets the rule, two wiped rows included. The block
+       is still decoded to the neighbour, but it is no longer reported clean.
+     - ``top_two_rows`` (the recorded block), ``top_erase_cols``, ``cond``
+   * - R5-1
+     - The tests that keep their own expectation of the column rule
+       (``cond``, ``top_erasure``, ``top_erase_cols`` and ``top_tables``)
+       still counted erasure-full columns at depth 4 or required every block
+       with one burst to be clean, and failed on the depth-2 rule, with the
+       design and the model agreeing on every status.
+     - High
+     - Each test derives its expectation from the depth-2 rule. The
+       conditioner testbench plans exactly 4 and 3 erasure-full columns and
+       runs of 131 and 132 positions cut by the block edges, and
+       ``top_erase_cols`` has kinds at both limits.
+     - ``cond``, ``top_erasure``, ``top_erase_cols``, ``top_tables``
+   * - R5-2
+     - An otherwise clean block with one burst of 7 or more erase flags (more
+       than 131 erased positions, up to 280) is decoded exactly but reported
+       low-confidence, so the target of zero output errors for one burst of
+       up to 256 bits holds for the payload but no longer for the clean bit.
+     - Medium
+     - None in the design. A burst that wipes two rows is the case of R4-4,
+       so any rule that looks at the erasures alone must flag it on a clean
+       channel too. The interface specification states the outcome, and
+       ``top_erasure`` checks the exact payload of every block and the clean
+       bit of bursts up to 131 positions.
+     - ``top_erasure``
+   * - R5-3
+     - The test plan, the known-issues list and finding R4-4 still described
+       the depth-4 rule and the open two-row case.
+     - Low
+     - Documents brought to the depth-2 rule, ``top_random_long`` taken off
+       the known failures.
+     - ``top_random_long`` (simulator and the Verilator draw of
+       ``make coverage``)
