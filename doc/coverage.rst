@@ -41,8 +41,8 @@ annotated sources (``annotated/``) beside it.
        running.
 
 The testbenches are built first, the top level first, and runs fill the
-slots that the next build cannot use yet. No process of a call has passed
-1.1 GB (see Results), so two builds of 4 threads and the runs beside them stay
+slots that the next build cannot use yet. No process of the calls in Results
+has passed 1.3 GB, so two builds of 4 threads and the runs beside them stay
 well under 16 GB.
 
 The call fails when a testbench does not build, when a test fails, times out
@@ -202,20 +202,14 @@ Testbench code in ``dv/`` is not measured.
 Results
 -------
 
-The coverage step of one ``.ci/run`` on a clean clone of commit dc67f92
-(``make coverage`` with ``JOBS=8`` and 4 threads a build, on the 8-core
-machine with no other work) took 681 s, and no process of it passed
-1,253 MB. Of its 47 runs, 46 passed and were merged. ``top_random_long``
-seed 1 failed as its known issue (``dv/known_failures.list``): in Verilator's
-random draw a noisy block with one erasure burst that wipes two rows decodes
-to a weight-16 neighbour and is reported clean, by the design and the model
-alike. Its data and cover points are left out.
-
-That call failed, because the script read the minimum counts in parentheses
-after some cover points of the test plan as part of their names. With the
-script fixed to read them, ``--report-only`` on the same runs found every
-required cover point hit at its count and passed. The figures below are
-from that report.
+``make coverage JOBS=4`` on commit 8597d41, with 4 threads a build, took
+2,068 s on the shared 8-core machine at a load average of 10 to 22 from other
+work, and no process of it passed 1,121 MB. The testbenches were built one at
+a time, so the runs began only after the last build. All 48 runs passed and
+were merged, ``top_random_long`` seed 1 among them, and every required cover
+point was hit at its count. That test was a known issue before the column
+rule was set to a depth of 2, because Verilator's random draw holds a noisy
+block whose erasure burst wipes two rows. The call passed with these figures.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +220,7 @@ from that report.
      - Target
    * - imt_rx_framer
      - 100.0
-     - 97.5
+     - 100.0
      - met
    * - imt_llr_cond
      - 100.0
@@ -258,8 +252,19 @@ from that report.
      - met
    * - All of ``rtl/``
      - 99.9
-     - 99.4
+     - 100.0
      - met
+
+Of the 870 lines and 628 branch arms counted, one line was not run, the
+``default`` arm of ``imt_tx.v`` described below. In this call the framer's own
+testbench took every branch arm of the framer, and the top-level tests alone
+took 98.1% of them. The report (``report.txt``) also gives each unit's figures
+from the unit and the top-level testbenches apart.
+
+The call before it, the coverage step of one ``.ci/run`` on a clean clone of
+commit dc67f92 (``make coverage`` with ``JOBS=8`` on the idle machine), took
+681 s and reached 99.9% of the lines and 99.4% of the branch arms, with 97.5%
+of the framer's branches.
 
 The framer's own testbench reached 92.4% of its branches in that call, and
 the top-level tests brought it to 97.5%. Four ``else`` arms of
@@ -289,38 +294,49 @@ which the two-bit register never reaches with its three states.
 
    * - Testbench
      - Build with the unrolling, older call (s)
-     - Build (s)
+     - Build, CI call on dc67f92 (s)
+     - Build, call on 8597d41 (s)
    * - tb_top
      - 879
      - 232
+     - 302
    * - tb_siso
      - 758
      - 201
+     - 308
    * - tb_framer
      - 807
      - 121
+     - 360
    * - tb_out
      - 472
      - 33
+     - 54
    * - tb_blk_buf
      - 342
      - 31
+     - 66
    * - tb_cond
      - 1,614
      - 30
+     - 84
    * - tb_tx
      - 93
      - 17
+     - 34
    * - tb_iter_ctl
      - 80
      - 18
+     - 43
    * - tb_regs
      - 52
      - 15
+     - 31
 
-The older call built on 2 threads at a load average of 20 to 38, and the CI
-call on 4 threads a build with two builds at a time on an idle machine, so the
-columns differ in more than the unrolling.
+The older call built on 2 threads at a load average of 20 to 38, the CI
+call on 4 threads a build with two builds at a time on an idle machine, and
+the call on 8597d41 on 4 threads a build with one build at a time beside the
+other work of the machine, so the columns differ in more than the unrolling.
 
 Cover points
 ------------
