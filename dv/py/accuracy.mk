@@ -1,8 +1,13 @@
-# RTL accuracy curve
+# Accuracy runs outside CI
 
-.PHONY: accuracy-rtl
+.PHONY: accuracy-rtl erasure-trial
+
+ERASURE_SEED ?= 1
 
 accuracy-rtl:
 	@mkdir -p $(BUILD_DIR)/accuracy
 	$(PYTHON) dv/py/imt_float_model.py --csv $(BUILD_DIR)/accuracy/float.csv
 	$(PYTHON) scripts/ber_rtl.py --build $(BUILD_DIR) --runner $(SIM_RUN) --jobs $(JOBS)
+
+erasure-trial:
+	$(PYTHON) dv/py/erasure_trial.py --jobs $(JOBS) --seed $(ERASURE_SEED)
