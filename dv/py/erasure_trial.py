@@ -27,10 +27,12 @@ OLD_DEPTH = 4
 NEW_DEPTH = 2
 LONGEST_CLEAN_RUN = 131
 FIRST_MEAN = fx.MEAN_ENTRIES - 1
-CLASSES = ("run", "rows")
+CLASSES = ("run", "rows", "none")
 COUNT_KEYS = ("blocks", "erased_min", "erased_max", "wrong", "wrong_codeword", "uncorrectable",
               "low_old", "low_new", "right_flagged_new", "wrong_clean_old", "wrong_clean_new")
 CASES_KEPT = 5
+TESTBENCH_RATE = fm.INFO_BITS / BLOCK
+TESTBENCH_SCALE = 4
 
 
 # Erasure cover of weight-16 codewords
@@ -207,12 +209,21 @@ def rows_mask(rng):
     return mask, start, int(mask.sum())
 
 
+def channel_codes(rng, code, ebn0, channel):
+    """Input codes of the accuracy runs, or of the top-level testbench, which sends round(4y)."""
+    if channel == "accuracy":
+        return fx.quantize(fm.channel_llr(rng, code, ebn0), fm.LLR_SCALE_DEFAULT)
+    sigma2 = 1.0 / (2.0 * TESTBENCH_RATE * 10.0 ** (ebn0 / 10.0))
+    y = 1.0 - 2.0 * code.astype(np.float64) + rng.normal(0.0, np.sqrt(sigma2), size=code.shape)
+    return np.clip(np.rint(TESTBENCH_SCALE * y), fx.LLR_MIN, fx.LLR_MAX).astype(np.int64)
+
+
 def trial_task(job):
     """Decode one batch of noisy blocks of one class, and count wrong and wrong clean blocks."""
-    seed, cls, ebn0, index, count, run_low, run_high = job
+    seed, cls, ebn0, index, count, run_low, run_high, channel = job
     rng = np.random.default_rng([seed, CLASSES.index(cls), int(round(ebn0 * 1000)), index])
     payload, code = fm.make_blocks(rng, count, fm.ALIGN_DEFAULT)
-    llr = fx.quantize(fm.channel_llr(rng, code, ebn0), fm.LLR_SCALE_DEFAULT).reshape(count, BLOCK)
+    llr = channel_codes(rng, code, ebn0, channel).reshape(count, BLOCK)
 
     # Draw the bursts and put random codes under them
     masks = np.zeros((count, BLOCK), bool)
@@ -220,8 +231,10 @@ def trial_task(job):
     for b in range(count):
         if cls == "run":
             masks[b], start, length = run_mask(rng, run_low, run_high)
-        else:
+        elif cls == "rows":
             masks[b], start, length = rows_mask(rng)
+        else:
+            start, length = 0, 0
         places.append((start, length))
     llr[masks] = rng.integers(fx.LLR_MIN, fx.LLR_MAX + 1, int(masks.sum()))
     shape = (count, fm.ROWS, fm.N)
@@ -320,9 +333,12 @@ def main():
         description="Decode noisy blocks with one erasure burst on the bit-exact model and count the wrong blocks "
                     "that would be reported clean with the column rule at depth 4 and at depth 2")
     parser.add_argument("--ebn0", default="5.25,4.5", help="comma list, dB")
-    parser.add_argument("--run-blocks", type=int, default=40000, help="blocks with one run per point")
-    parser.add_argument("--rows-blocks", type=int, default=40000, help="blocks with two wiped rows per point")
+    parser.add_argument("--run-blocks", type=int, default=30000, help="blocks with one run per point")
+    parser.add_argument("--rows-blocks", type=int, default=20000, help="blocks with two wiped rows per point")
+    parser.add_argument("--none-blocks", type=int, default=30000, help="blocks without erasures per point")
     parser.add_argument("--run-length", default="100:131", help="shortest:longest run, positions")
+    parser.add_argument("--channel", choices=("accuracy", "testbench"), default="accuracy",
+                        help="LLR = 2y/sigma^2 at Q = 1 as in the accuracy runs, or round(4y) as in the testbench")
     parser.add_argument("--batch", type=int, default=50, help="blocks per task, in order from a receive reset")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
@@ -338,13 +354,13 @@ def main():
     # Split every point and class into batches
     jobs = []
     for ebn0 in grid:
-        for cls, total in (("run", args.run_blocks), ("rows", args.rows_blocks)):
+        for cls, total in zip(CLASSES, (args.run_blocks, args.rows_blocks, args.none_blocks)):
             for index in range(math.ceil(total / args.batch)):
                 count = min(args.batch, total - index * args.batch)
-                jobs.append((args.seed, cls, ebn0, index, count, run_low, run_high))
-    print(f"trial: seed {args.seed}, {len(grid)} points, {args.run_blocks} run blocks ({run_low} to {run_high} "
-          f"positions) and {args.rows_blocks} two-row blocks per point, {len(jobs)} tasks on {args.jobs} processes",
-          flush=True)
+                jobs.append((args.seed, cls, ebn0, index, count, run_low, run_high, args.channel))
+    print(f"trial: seed {args.seed}, {args.channel} channel, {len(grid)} points, {args.run_blocks} blocks with one run "
+          f"of {run_low} to {run_high} positions, {args.rows_blocks} with two wiped rows and {args.none_blocks} "
+          f"without erasures per point, {len(jobs)} tasks on {args.jobs} processes", flush=True)
 
     totals = {(e, c): dict.fromkeys(COUNT_KEYS, 0) for e in grid for c in CLASSES}
     for key in totals:
@@ -372,6 +388,8 @@ def main():
     print(f"trial: finished in {time.time() - start:.0f} s", flush=True)
     for (ebn0, cls), total in totals.items():
         n = total["blocks"]
+        if n == 0:
+            continue
         print(f"result: {ebn0} dB, {cls}, {n} blocks, {total['erased_min']} to {total['erased_max']} erased", flush=True)
         print(f"  wrong payload            {rate_text(total['wrong'], n)}", flush=True)
         print(f"  wrong codeword           {rate_text(total['wrong_codeword'], n)}", flush=True)
