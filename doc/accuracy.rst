@@ -183,3 +183,152 @@ of 0.054 dB against the limit of 0.25 dB. The figures were measured at the
 default settings, FAIL_DIST 4 and FAIL_LIMIT 4 included. At every point the
 framer stayed locked on the true phase from its first lock, and all 208
 framed blocks came out in order.
+
+Erasure bursts in noise
+-----------------------
+
+A block is low-confidence, and never clean, when at least 4 of its columns
+hold 2 or more erased positions each (interface specification, section "Low
+confidence"). The depth was 4 until finding R4-4 of the design review.
+``make erasure-trial`` measures on the bit-exact model how many noisy blocks
+with one erasure burst are decoded wrong and would be reported clean under
+each depth.
+
+Every block is drawn and sent as for the curves above (Q = 1), decoded at the
+reset value of every register, with early termination on, and its status is
+formed by the rules of the chapter "Decoding algorithm". The input codes
+under a burst are random, as in the testbench, and the erased positions get
+magnitude 0 and keep that random sign. Blocks are decoded in batches of 50,
+in order from a receive reset, so the first block of a batch uses mean-table
+entry 15. A block is wrong when its payload differs from the sent payload.
+It is wrong and clean when it is also a codeword of the product code with
+the sent alignment field and no low-confidence rule holds.
+
+.. list-table:: Burst classes
+   :header-rows: 1
+
+   * - Class
+     - Erasures
+     - Column rule
+   * - run
+     - One run of n consecutive positions, n drawn uniformly from 100 to
+       131, at any start
+     - Set at neither depth
+   * - rows
+     - The erase groups that wipe two whole adjacent rows, at a random row and
+       block start lane. When the burst stays within 280 positions, two draws
+       in three add one more group before or after it (256 to 280 erased)
+     - Set at depth 2, not at depth 4
+   * - none
+     - No erasure
+     - Not set
+
+A burst inside a block erases a multiple of 20 positions, so only 100 and
+120 occur there. The other lengths of the run class occur where the block
+start or end cuts a burst. The decoder sees only which positions are
+erased, not the erase groups, so these blocks stand in for every single burst
+of 100 or more positions that the rules leave unflagged.
+
+.. list-table:: Measured with ``make erasure-trial JOBS=3`` (seed 1). Rates in parentheses are 95% Clopper-Pearson intervals.
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Class
+     - Blocks
+     - Wrong
+     - Wrong and clean, depth 4
+     - Wrong and clean, depth 2
+   * - 5.25
+     - run
+     - 30,000
+     - 0
+     - 0 (0 to 0.012%)
+     - 0 (0 to 0.012%)
+   * - 5.25
+     - rows
+     - 20,000
+     - 20
+     - 6 (0.011 to 0.065%)
+     - 0 (0 to 0.018%)
+   * - 5.25
+     - none
+     - 30,000
+     - 0
+     - 0 (0 to 0.012%)
+     - 0 (0 to 0.012%)
+   * - 4.5
+     - run
+     - 30,000
+     - 601
+     - 7 (0.009 to 0.048%)
+     - 7 (0.009 to 0.048%)
+   * - 4.5
+     - rows
+     - 20,000
+     - 10,373
+     - 147 (0.62 to 0.86%)
+     - 0 (0 to 0.018%)
+   * - 4.5
+     - none
+     - 30,000
+     - 21
+     - 0 (0 to 0.012%)
+     - 0 (0 to 0.012%)
+
+Depth 2 flags every block of the rows class, so none of them is reported
+clean. It also flags the blocks of that class that decode correctly, 19,979
+of 20,000 at 5.25 dB and 9,353 at 4.5 dB, which depth 4 reported clean. The
+wrong and clean blocks that the trial prints as examples lie 16 bits from the
+sent block, on a weight-16 codeword. At 4.5 dB the run class still gives
+wrong and clean blocks at both depths, while 30,000 blocks without erasures
+gave none.
+
+Runs of exactly 100 and 120 positions, the lengths of 5 and 6 whole erase
+flags, were also run alone at 4.5 dB:
+
+.. code-block:: sh
+
+   make erasure-trial JOBS=3 ERASURE_ARGS="--no-cover --ebn0 4.5 --run-length 120:120 --rows-blocks 0 --none-blocks 0"
+   make erasure-trial JOBS=3 ERASURE_ARGS="--no-cover --ebn0 4.5 --run-length 100:100 --rows-blocks 0 --none-blocks 0"
+
+Of 30,000 blocks with a run of 120 positions, 690 were wrong and 10 were
+wrong and clean at both depths (0.016 to 0.061%). Of 30,000 with a run of 100
+positions, 429 were wrong and 4 were wrong and clean (0.004 to 0.034%). The
+column rule at depth 2 therefore does not remove every wrong and clean block
+that one burst can cause in noise. Each of these runs takes 4 minutes.
+
+The top-level testbench sends round(4y) at the code rate 14,400/16,384,
+which gives smaller input codes than the channel above. This run measures
+that channel at 5.25 dB:
+
+.. code-block:: sh
+
+   make erasure-trial JOBS=3 ERASURE_ARGS="--no-cover --channel testbench --ebn0 5.25 --run-blocks 10000 --rows-blocks 10000 --none-blocks 10000"
+
+The rows class gave 430 wrong blocks of 10,000 and 65 wrong and clean at
+depth 4 (0.50 to 0.83%), and none at depth 2. The run class gave 2 wrong
+blocks, 1 of them clean at both depths, and the blocks without erasures gave
+no wrong block.
+
+The default run takes 23 minutes on 3 processes (``JOBS=3``). You can choose
+another seed with ``ERASURE_SEED`` and pass further options of
+``dv/py/erasure_trial.py`` in ``ERASURE_ARGS``, such as ``--ebn0``, the block
+count of each class, ``--run-length`` and ``--channel``.
+
+Before the trial the target checks the specification's claims on erasures
+and weight-16 codewords, and it fails when one does not hold. For every run
+length from 1 to 280 and every start column, one run sets the column rule
+exactly when it is longer than 131 positions. Against all 85,344 weight-4
+codewords of the component code, one run of at most 131 positions covers at
+most 7 of the 16 positions of a weight-16 codeword. The same bound holds for
+any number of bursts. Two whole 20-position erase groups that share a column
+share at least 4, so a block without the column rule erases each column at
+most once with whole groups and at most once more with the cut groups at the
+block start and end, and only 3 columns twice. Such a block therefore holds
+at most 131 erased positions, whatever ERASE_LIMIT is, and covers at most 7
+positions of a weight-16 codeword. The check finds bursts that reach 7.
+
+These were not measured: the RTL, several bursts in one block, bursts of 132
+to 255 positions other than two whole rows, other Eb/N0 points, register
+settings other than the reset values, and erased positions that carry the
+channel value instead of a random code.

@@ -3,6 +3,7 @@
 .PHONY: accuracy-rtl erasure-trial
 
 ERASURE_SEED ?= 1
+ERASURE_ARGS ?=
 
 accuracy-rtl:
 	@mkdir -p $(BUILD_DIR)/accuracy
@@ -10,4 +11,4 @@ accuracy-rtl:
 	$(PYTHON) scripts/ber_rtl.py --build $(BUILD_DIR) --runner $(SIM_RUN) --jobs $(JOBS)
 
 erasure-trial:
-	$(PYTHON) dv/py/erasure_trial.py --jobs $(JOBS) --seed $(ERASURE_SEED)
+	$(PYTHON) dv/py/erasure_trial.py --jobs $(JOBS) --seed $(ERASURE_SEED) $(ERASURE_ARGS)

@@ -31,6 +31,7 @@ CLASSES = ("run", "rows", "none")
 COUNT_KEYS = ("blocks", "erased_min", "erased_max", "wrong", "wrong_codeword", "uncorrectable",
               "low_old", "low_new", "right_flagged_new", "wrong_clean_old", "wrong_clean_new")
 CASES_KEPT = 5
+LENGTH_BANDS = (0, 100, 120, 128, 132, ERASE_LIMIT + 1)
 TESTBENCH_RATE = fm.INFO_BITS / BLOCK
 TESTBENCH_SCALE = 4
 
@@ -270,7 +271,7 @@ def trial_task(job):
         "wrong_clean_new": int(wrong_clean_new.sum()),
     }
     cases = [(index, int(b), places[b][0], places[b][1], int(distance[b]), bool(wrong_clean_new[b]))
-             for b in np.flatnonzero(wrong_clean_old)[:CASES_KEPT]]
+             for b in np.flatnonzero(wrong_clean_old)]
     return cls, ebn0, counts, cases
 
 
@@ -403,6 +404,11 @@ def main():
             print(f"  case: task {index} block {block}, erased from position {first} for {length}, "
                   f"{distance} bits off the sent block, {'still clean' if still_clean else 'flagged'} at depth 2",
                   flush=True)
+        lengths = [length for _, _, _, length, _, still_clean in cases[(ebn0, cls)] if still_clean]
+        if lengths:
+            bands = zip(LENGTH_BANDS[:-1], LENGTH_BANDS[1:])
+            print("  wrong and clean at depth 2 by erased positions: " + ", ".join(
+                f"{low} to {high - 1}: {sum(low <= v < high for v in lengths)}" for low, high in bands), flush=True)
     if failures:
         print(f"FAIL {failures} claims on weight-16 covers do not hold", flush=True)
         return 1
