@@ -328,7 +328,7 @@ block start and end, and only 3 columns twice. Such a block therefore holds
 at most 131 erased positions, whatever ERASE_LIMIT is, and covers at most 7
 positions of a weight-16 codeword. The check finds bursts that reach 7.
 
-These were not measured: the RTL, several bursts in one block, bursts of 132
-to 255 positions other than two whole rows, other Eb/N0 points, register
-settings other than the reset values, and erased positions that carry the
-channel value instead of a random code.
+These were not measured: the RTL, several bursts in one block, bursts of
+fewer than 100 positions, bursts of 132 to 255 positions other than two whole
+rows, other Eb/N0 points, register settings other than the reset values, and
+erased positions that carry the channel value instead of a random code.
