@@ -147,13 +147,18 @@ enter the delay line at stage FRM_DELAY - FRM_SPLIT_MAX.
 
 A second tracker follows the end of the framed block that is arriving. It
 marks ``eob`` with the block's flags and keeps the lane of the last end for
-one more word. A block is framed only when its start lies after that end.
+one more word. A block is framed only when its start lies after that end,
+and this holds for the block starts of the locked grid as well.
 
 While locked, the framer keeps the first match after the current block start
 as a shadow candidate with its own expected position. It is recorded one
 cycle after its word to keep the search trees off the decision path, and the
 next decision merges it first. A quality drop turns the shadow into the
-candidate, or hunts above the block start when there is none.
+candidate, or hunts above the block start when there is none. When the drop
+falls between a start that was marked one word ahead and its marker word, the
+hunt waits for that word and searches it above the marker offset. That word
+is always the next accepted one, so the wait never counts down. ``make
+formal`` proves this for the lock module with all of its inputs free.
 
 Quality feedback
 ----------------
@@ -210,6 +215,17 @@ does not decide.
   R - 3. A lock change in the words of cycles R - 2 to R can therefore move
   the fall of ``rx_lock`` by up to two cycles.
 * The fail limit in use is the one loaded at the last marker check.
+* A block start of the locked grid is not framed when it lies at or before
+  the last bit of the previous framed block. This happens when a settings
+  write applies to the first word after a quality drop that fell between a
+  block start marked one word ahead and its marker word. The write restarts
+  the hunt at the start of that word, and with LOCK_COUNT at 1 a match below
+  the marker offset locks at once, inside the block that the drop flagged.
+  That match's own block is not framed, and the next grid block, 16,384
+  positions on, still starts inside the flagged block, so it is not framed
+  either. Framing starts with the grid block after it. The marker of the
+  unframed block is checked and counted like any other, and a miss on it, or
+  the last miss, flags no block.
 
 Conditioner pipeline
 --------------------
@@ -256,19 +272,26 @@ after the end of the last one.
 
 Stage 2 rotates lanes 0 to 127 and lanes 128 to 159 of each part by p, each
 in a 128-bit rotator of seven mux levels, so a column gets at most two hits
-from one part. Stage 3 adds the hits of the ending part to a 3-bit count per
-column that saturates at ERASE_COL_DEPTH (4), and restarts the counts with the
-starting part in the word of a block start. In the block-end word a tree of
-saturating adds counts the columns whose count reaches 4, stopping at
-ERASE_COL_COUNT (4). The tree has seven levels of 3-bit adds and shares the
-stage with the 15-bit erased total. The counts and p are reset with the
-receive reset.
+from one part. Stage 3 adds the hits of the ending part to a 2-bit count per
+column that saturates at ERASE_COL_DEPTH (2), and restarts the counts with the
+starting part in the word of a block start. The sum of a count and its two
+hits can reach 4, so it is formed one bit wider and saturated before it is
+stored. In the block-end word a tree of saturating adds counts the columns
+whose count reaches 2, stopping at ERASE_COL_COUNT (4). The tree has seven
+levels of 3-bit adds and shares the stage with the 15-bit erased total. The
+count holds 0 to ERASE_COL_DEPTH and a tree node 0 to ERASE_COL_COUNT, and
+both widths are derived from these constants. The counts and p are reset with
+the receive reset.
 
 Note that an erase flag covers 20 lanes and p moves by 32, so inside a block
 the column runs that an erase flag hits start at columns that are equal
-mod 4. The number of erasure-full columns is then a multiple of 4, unless an
+mod 4. The counts are then equal within each set of 4 such columns, and the
+number of erasure-full columns is a multiple of 4 at any depth, unless an
 erased group is cut by the block start or end. A test of exactly 3 full
-columns must therefore place a block boundary inside an erased group.
+columns must therefore place a block boundary inside an erased group. For the
+same reason a single run of whole erase flags is a multiple of 20 positions
+long, and runs of 131 and 132 positions, on either side of the column rule,
+occur only where a block boundary cuts a group.
 
 The settings sampled in cycle S take effect at stage 3 of the same word, after
 the block that ends in that word has been closed with its own settings. The
@@ -294,12 +317,17 @@ output cycle by cycle. Bound checkers carry the assertions.
      - Stream phases that put the marker at all 160 offsets, LOCK_COUNT 1
        at every seventh phase with valid gaps, split markers with 0 to 6
        idle cycles, a marker copy in the payload, markers at distance 7 to
-       10, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
+       10, a false candidate whose verify misses below a true marker in the
+       same word, mid-block slips with lock and unlock counts of 1, 3, 5 and 15,
        ALIGN written while hunting, reset in mid-block, all-zero blocks
        started at each of the 128 rows with feedback at 120 release delays,
        a FRAMER write in the first word after each of those drops with
-       LOCK_COUNT 1 and 2, and failing feedback of the seven other epochs
-       before that of the current one. The test fails unless a drop has
+       LOCK_COUNT 1 and 2, failing feedback of the seven other epochs
+       before that of the current one, and a drop right after a block start
+       marked one word ahead, with a FRAMER write on the next word and a
+       marker copy just before the start, at UNLOCK_COUNT 1 and 2. The last
+       case fails unless a grid block was left unframed, missed its marker
+       and, at UNLOCK_COUNT 1, lost the lock. The test fails unless a drop has
        relocked on a candidate that starts in the last accepted word. The
        feedback model sets ``fb_fail`` from the decoded alignment distance
        against the default FAIL_DIST of 4, with 0 at the true phase and 6 at
@@ -309,20 +337,30 @@ output cycle by cycle. Bound checkers carry the assertions.
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts
        at and over the limit, exactly 4 erasure-full columns in blocks that
-       start at lanes 0, 37, 90 and 159, three full columns beside a column
-       of three, single erasure runs of 384 at the block start and end and of
-       400 inside the block, settings changed on random cycles, reset in
-       mid-block
+       start at lanes 0, 37, 90 and 159, each followed by a block with fewer,
+       three full columns beside columns of one, single erasure runs of 131
+       and 132 positions cut by the block start and by the block end at four
+       block starts each, runs split across two blocks (131 and 129, 132 and
+       128, 128 and 132, 129 and 131, 132 and 148), runs of 120 and 140
+       inside the block, runs of 384 at the block start and end and of 400
+       inside the block, a run of 131 against limits of 131 and 130, settings
+       changed on random cycles, reset in mid-block. The model also fails any
+       block whose erased groups no block boundary cuts and whose number of
+       erasure-full columns is not a multiple of 4
    * - framer checker
      - Marks on valid words, starts and ends in turn, 16,384 positions per
        block, starts at least 102 cycles apart, one-hot late-start and record
        selects, nonzero counts, drops only while locked, thermometer bounds
-       equal to their offsets
+       equal to their offsets, a start marked one word ahead and a pending
+       hunt both due in the next word. Cover points for a grid block start
+       that is not framed, a miss on its marker and a loss on it
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
        masks equal to the block marks of their word, block sums in range,
-       column counts at most 4 and at most 2 after a block start, the column
-       of lane 0 after a block start and at a block end
+       the count width that ERASE_COL_DEPTH needs, column counts at most
+       ERASE_COL_DEPTH and equal after every word to a count that the checker
+       keeps from its own block position, the column rule against that
+       count, the column of lane 0 after a block start and at a block end
 
 The synthesis results of both units are given in the chapter
 "Implementation", section "Results". The units have not been laid out.

@@ -54,6 +54,7 @@ class imt_test;
       "top_long":    long_run();
       "top_erasure": erasure();
       "top_erase_cols": erase_cols_run();
+      "top_two_rows": two_rows();
       "top_tables":  tables_run();
       "top_latency": latency();
       "ber":         ber_run();
@@ -462,26 +463,293 @@ class imt_test;
     if (value[IMT_IRQ_LOCK_LOST]) env.fail("the lock-lost interrupt bit is set");
   endtask
 
+  // Erased positions of a block from the packed erase flags, cut at the block edges
+  function int erased_positions(imt_stream st, int start, output int first, output int last);
+    int count;
+    count = 0;
+    first = -1;
+    last = -1;
+    for (int k = 0; k < 16384; k++) begin
+      int p;
+      p = start + k;
+      if (st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20]) begin
+        count++;
+        if (first < 0) first = k;
+        last = k;
+      end
+    end
+    return count;
+  endfunction
+
+  // One burst per clean block, every block out with its sent payload, and the column rule on runs past 131
   task erasure();
+    localparam int RUN_LIMIT = 131;
     imt_stream st;
+    int block_of [int];
+    bit lead_blocks [int];
+    int erased [int];
+    int short_runs;
+    int long_runs;
+    int index;
+    env.keep_seen = 1;
     st = new();
     st.add_noise($urandom_range(0, 159));
+
+    // Lock on three blocks without erasures, so that a burst over a marker cannot delay the lock
+    for (int i = 0; i < 3; i++) lead_blocks[st.add_block(spec())] = 1;
     for (int i = 0; i < 24; i++) begin
       imt_block_spec s;
+      int start;
       int length;
+      int lowest;
+      int highest;
+      int first;
       s = spec();
-      length = $urandom_range(1, 256);
-      s.erase_first.push_back($urandom_range(0, 16384 - length));
+      start = st.llr.size();
+
+      // Draw short, long and free lengths in turn, so both classes occur
+      case (i % 3)
+        0: length = $urandom_range(1, 101);
+        1: length = $urandom_range(121, 256);
+        default: length = $urandom_range(1, 256);
+      endcase
+
+      // Keep the burst's 20-lane groups inside its block, at either edge now and then
+      lowest = (start + 19) / 20 * 20 - start;
+      highest = (start + 16384) / 20 * 20 - 1 - start;
+      case ($urandom_range(0, 3))
+        0: first = lowest;
+        1: first = highest - length + 1;
+        default: first = $urandom_range(lowest, highest - length + 1);
+      endcase
+      s.erase_first.push_back(first);
       s.erase_length.push_back(length);
-      void'(st.add_block(s));
+      block_of[st.add_block(s)] = i;
     end
-    progress("24 clean blocks, one erasure burst of up to 256 bits each");
+    st.pack();
+
+    // Count each block's erased positions from its flags, which must form one run
+    foreach (block_of[start]) begin
+      int first;
+      int last;
+      erased[start] = erased_positions(st, start, first, last);
+      if (erased[start] == 0 || last - first + 1 != erased[start])
+        env.fail($sformatf("burst block %0d at %0d: %0d erased positions in %0d..%0d, not one run", block_of[start],
+                           start, erased[start], first, last));
+      if (erased[start] <= RUN_LIMIT) short_runs++;
+      else long_runs++;
+    end
+    progress($sformatf("24 clean blocks with one burst each, %0d with at most %0d erased positions, %0d with more",
+                       short_runs, RUN_LIMIT, long_runs));
     play(st);
     drain();
-    require_blocks(20);
+
+    // Check every burst block against the sent payload and the run rule
+    index = 0;
+    foreach (env.seen[i]) begin
+      imt_seen_block released;
+      imt_block_spec sent;
+      int start;
+      bit clean;
+      bit low_confidence;
+      released = env.seen[i];
+      start = released.block.start;
+      if (lead_blocks.exists(start)) begin
+        if (!released.status[IMT_ST_CLEAN]) env.fail($sformatf("lead block at %0d not clean", start));
+        continue;
+      end
+      if (!block_of.exists(start)) begin
+        env.fail($sformatf("block %0d framed at %0d, where no burst block was sent", released.block.seq, start));
+        continue;
+      end
+      sent = st.blocks[3 + block_of[start]];
+      clean = released.status[IMT_ST_CLEAN];
+      low_confidence = released.status[IMT_ST_LOW_CONF];
+      $display("burst block %0d at %0d: %0d erased positions, status 0x%08h, %0d payload bits off the sent block",
+               block_of[start], start, erased[start], released.status, $countones(released.payload ^ sent.payload));
+      if (released.payload != sent.payload)
+        env.fail($sformatf("burst block %0d at %0d: %0d payload bits differ from the sent block", block_of[start],
+                           start, $countones(released.payload ^ sent.payload)));
+      if (erased[start] <= RUN_LIMIT) begin
+        if (!clean)
+          env.fail($sformatf("burst block %0d at %0d: %0d erased positions in one run, not clean (status 0x%08h)",
+                             block_of[start], start, erased[start], released.status));
+        else imt_cover::hit("erasure_short_run_clean");
+      end else begin
+        if (clean || !low_confidence)
+          env.fail($sformatf("burst block %0d at %0d: %0d erased positions in one run, expected low-confidence and not clean (status 0x%08h)",
+                             block_of[start], start, erased[start], released.status));
+        else imt_cover::hit("erasure_long_run_flagged");
+      end
+      index++;
+    end
+    if (index != 24) env.fail($sformatf("%0d of 24 burst blocks came out", index));
+    $display("erasure: %0d blocks with at most %0d erased positions, %0d with more, %0d out", short_runs, RUN_LIMIT,
+             long_runs, index);
     require("erase_flags", 20);
-    if (env.blocks_clean != env.blocks_out)
-      env.fail($sformatf("%0d of %0d blocks with one burst were not clean", env.blocks_out - env.blocks_clean, env.blocks_out));
+    require("erasure_short_run_clean", 6);
+    require("erasure_long_run_flagged", 6);
+    require_latency();
+  endtask
+
+  // Read a recorded block: position, input LLR code, erase flag and sent bit on each line
+  function bit read_recorded(string path, ref bit [4:0] llr [16384], ref bit erase [16384], ref bit sent [16384]);
+    int handle;
+    int count;
+    string line;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      env.fail($sformatf("cannot open %0s", path));
+      return 0;
+    end
+    count = 0;
+    while ($fgets(line, handle) > 0) begin
+      int position;
+      int code;
+      int flag;
+      int value;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if ($sscanf(line, "%d %d %d %d", position, code, flag, value) != 4 || position != count || count >= 16384 ||
+          code < -16 || code > 15 || flag < 0 || flag > 1 || value < 0 || value > 1) begin
+        env.fail($sformatf("%0s: cannot read line %0d: %0s", path, count, line));
+        $fclose(handle);
+        return 0;
+      end
+      llr[count] = code[4:0];
+      erase[count] = flag;
+      sent[count] = value;
+      count++;
+    end
+    $fclose(handle);
+    if (count != 16384) begin
+      env.fail($sformatf("%0s holds %0d positions, not 16384", path, count));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Replay the recorded block whose erased rows let the decoder reach a weight-16 neighbour
+  task two_rows();
+    localparam int COLUMN_DEPTH = 2;
+    localparam int COLUMN_COUNT = 4;
+    string path;
+    bit [4:0] llr [16384];
+    bit erase [16384];
+    bit sent [16384];
+    bit [14399:0] info;
+    bit [127:0] rows [128];
+    int depth [128];
+    imt_stream st;
+    imt_block_spec recorded;
+    int prefix;
+    int start;
+    int erased;
+    int full_columns;
+    int total;
+    int mean;
+    int first_erased;
+    bit expect_low;
+    bit found;
+    if (!$value$plusargs("block=%s", path)) path = "dv/tests/cases/two_rows_block.txt";
+    if (!read_recorded(path, llr, erase, sent)) return;
+
+    // Rebuild the information bits from the sent block and check the block is their codeword
+    for (int r = 0; r < 120; r++) for (int c = 0; c < 120; c++) info[120 * r + c] = sent[128 * r + c];
+    imt_code::encode_block(info, rows);
+    for (int k = 0; k < 16384; k++)
+      if (rows[k / 128][k % 128] != sent[k]) begin
+        env.fail($sformatf("the sent bits of the recorded block are not a codeword (position %0d)", k));
+        return;
+      end
+    if (info[63:0] != env.regs.align) begin
+      env.fail($sformatf("the recorded block carries alignment word 0x%016h", info[63:0]));
+      return;
+    end
+
+    // Count erased positions, erasure-full columns and the conditioned mean at the reset GAIN of 8
+    foreach (depth[i]) depth[i] = 0;
+    erased = 0;
+    total = 0;
+    first_erased = -1;
+    for (int k = 0; k < 16384; k++) begin
+      int code;
+      int magnitude;
+      code = $signed(llr[k]);
+      if (code < -15) code = -15;
+      magnitude = (((code < 0) ? -code : code) * 8 + 4) >> 3;
+      if (magnitude > 15) magnitude = 15;
+      if (erase[k]) begin
+        erased++;
+        depth[k % 128]++;
+        if (first_erased < 0) first_erased = k;
+      end else total += magnitude;
+    end
+    full_columns = 0;
+    foreach (depth[i]) if (depth[i] >= COLUMN_DEPTH) full_columns++;
+    mean = total >> 14;
+    expect_low = mean < 1 || erased > 280 || full_columns >= COLUMN_COUNT;
+    $display("recorded block: %0d erased positions, %0d columns with %0d or more, mean %0d, %0s", erased,
+             full_columns, COLUMN_DEPTH, mean, expect_low ? "low-confidence" : "confident");
+
+    // Frame four clean blocks, the recorded one where its erased groups match the flag groups, and three more
+    st = new();
+    prefix = (first_erased >= 0) ? (20 * $urandom_range(0, 7) + 20 - (4 * 16384 + first_erased) % 20) % 160 : 0;
+    st.add_noise(prefix);
+    add_blocks(st, 4);
+    start = st.llr.size();
+    for (int k = 0; k < 16384; k++) begin
+      st.llr.push_back(llr[k]);
+      st.erase.push_back(erase[k]);
+    end
+    recorded = spec();
+    recorded.payload = info[14399:64];
+    st.block_start.push_back(start);
+    st.blocks.push_back(recorded);
+    add_blocks(st, 3);
+    st.pack();
+    for (int k = 0; k < 16384; k++) begin
+      int p;
+      p = start + k;
+      if (st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20] != erase[k]) begin
+        env.fail($sformatf("the erase flags cannot carry the recorded erasures at position %0d from lane %0d", k,
+                           start % 160));
+        return;
+      end
+    end
+    env.keep_seen = 1;
+    progress($sformatf("recorded block at %0d (lane %0d) between clean blocks", start, start % 160));
+    play(st);
+    drain();
+
+    // Check the recorded block by the rules and every other block against its sent payload
+    found = 0;
+    foreach (env.seen[i]) begin
+      imt_seen_block released;
+      bit clean;
+      bit low_confidence;
+      int off;
+      released = env.seen[i];
+      clean = released.status[IMT_ST_CLEAN];
+      low_confidence = released.status[IMT_ST_LOW_CONF];
+      if (released.block.start != start) begin
+        if (!clean) env.fail($sformatf("clean block at %0d: status 0x%08h", released.block.start, released.status));
+        continue;
+      end
+      found = 1;
+      off = $countones(released.payload ^ recorded.payload);
+      $display("recorded block out: status 0x%08h, model 0x%08h, %0d payload bits off the sent block", released.status,
+               released.block.status, off);
+      if (low_confidence != expect_low)
+        env.fail($sformatf("recorded block: low_confidence %0d, expected %0d", low_confidence, expect_low));
+      if (clean && (expect_low || off != 0))
+        env.fail($sformatf("recorded block reported clean with %0d payload bits off the sent block", off));
+      if (low_confidence && !clean) imt_cover::hit("recorded_block_flagged");
+    end
+    if (!found) env.fail($sformatf("the recorded block at %0d never came out", start));
+    require("recorded_block_flagged");
+    require_blocks(6);
+    require_latency();
+    env.check_counters();
   endtask
 
   task latency();
@@ -986,6 +1254,66 @@ class imt_test;
     env.check_counters();
   endtask
 
+  // Time a snapshot two cycles after a word with erase flags, which is one cycle after the next such word
+  task erase_flags_delay();
+    localparam int SNAPSHOT_DELAY = 2;
+    imt_apb_request snapshot;
+    bit [11:0] counter_address;
+    bit [31:0] count_before;
+    bit [31:0] count_held;
+    bit [31:0] count_after;
+    bit [7:0] first_flags;
+    bit [7:0] second_flags;
+    bit on_time;
+    int percent;
+    int at;
+
+    // Stop the random flags and let those already sent reach the counter
+    percent = env.rxd.erase_percent;
+    env.rxd.erase_percent = 0;
+    env.wait_cycles(40);
+    counter_address = IMT_REG_CNT_BASE + 12'(4 * IMT_CNT_ERASE_FLAGS);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_before);
+
+    // Use 3 and 5 flags, so the count tells which of the two words the snapshot holds
+    at = env.cycle + 8;
+    first_flags = 8'h07 << $urandom_range(0, 5);
+    second_flags = 8'h1F << $urandom_range(0, 3);
+    env.rxd.erase_at[at] = first_flags;
+    env.rxd.erase_at[at + 1] = second_flags;
+    snapshot = env.apb.post(1, IMT_REG_CNT_CTRL, 32'h1, at + SNAPSHOT_DELAY);
+
+    // Check both words reached the port
+    wait_cycle_end(at, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == first_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", at, first_flags));
+    wait_cycle_end(at + 1, on_time);
+    if (on_time && !(vif.mon.rx_in_valid && vif.mon.rx_in_erase == second_flags))
+      env.fail($sformatf("cycle %0d: the word with erase flags 0x%02h was not presented", at + 1, second_flags));
+    env.rxd.erase_at.delete();
+    wait (snapshot.done);
+    if (snapshot.done_cycle != at + SNAPSHOT_DELAY)
+      env.fail($sformatf("the snapshot timed for cycle %0d completed in cycle %0d", at + SNAPSHOT_DELAY,
+                         snapshot.done_cycle));
+    env.apb.read(counter_address, count_held);
+
+    // Take a later snapshot, which holds both words
+    env.wait_cycles(20);
+    env.apb.write(IMT_REG_CNT_CTRL, 32'h1);
+    env.apb.read(counter_address, count_after);
+    progress($sformatf("erase flags in cycles %0d and %0d, ERASE_FLAGS rose by %0d in the snapshot of cycle %0d and by %0d later",
+                       at, at + 1, count_held - count_before, snapshot.done_cycle, count_after - count_before));
+    if (count_held - count_before != $countones(first_flags))
+      env.fail($sformatf("the snapshot of cycle %0d holds %0d erase flags, expected the %0d of cycle %0d and none of cycle %0d",
+                         snapshot.done_cycle, count_held - count_before, $countones(first_flags), at, at + 1));
+    else if (count_after - count_before != $countones(first_flags) + $countones(second_flags))
+      env.fail($sformatf("the later snapshot holds %0d erase flags, expected %0d", count_after - count_before,
+                         $countones(first_flags) + $countones(second_flags)));
+    else imt_cover::hit("erase_flags_snapshot_delay");
+    env.rxd.erase_percent = percent;
+  endtask
+
   task regs_test();
     bit [31:0] value;
     bit [11:0] addresses [$];
@@ -1014,6 +1342,7 @@ class imt_test;
     env.rxd.erase_percent = 3;
     while (env.blocks_out < 6) env.wait_cycles(64);
     env.check_counters();
+    erase_flags_delay();
     write(12'h01C, 32'h3f);
     env.apb.read(12'h01C, value);
     write(12'h024, 32'h3);
@@ -1026,6 +1355,7 @@ class imt_test;
     env.wait_cycles(700);
     env.check_counters();
     require("counter_checked", 40);
+    require("erase_flags_snapshot_delay");
   endtask
 
   task erase_cols_run();
