@@ -280,8 +280,9 @@ clean. It also flags the blocks of that class that decode correctly, 19,979
 of 20,000 at 5.25 dB and 9,353 at 4.5 dB, which depth 4 reported clean. The
 wrong and clean blocks that the trial prints as examples lie 16 bits from the
 sent block, on a weight-16 codeword. At 4.5 dB the run class still gives
-wrong and clean blocks at both depths, while 30,000 blocks without erasures
-gave none.
+wrong and clean blocks at both depths, 3 with runs of 100 to 119 positions
+and 4 with runs of 120 to 127, while 30,000 blocks without erasures gave
+none.
 
 Runs of exactly 100 and 120 positions, the lengths of 5 and 6 whole erase
 flags, were also run alone at 4.5 dB:
@@ -310,7 +311,7 @@ depth 4 (0.50 to 0.83%), and none at depth 2. The run class gave 2 wrong
 blocks, 1 of them clean at both depths, and the blocks without erasures gave
 no wrong block.
 
-The default run takes 23 minutes on 3 processes (``JOBS=3``). You can choose
+The default run takes 23 to 26 minutes on 3 processes (``JOBS=3``) of a shared machine. You can choose
 another seed with ``ERASURE_SEED`` and pass further options of
 ``dv/py/erasure_trial.py`` in ``ERASURE_ARGS``, such as ``--ebn0``, the block
 count of each class, ``--run-length`` and ``--channel``.
