@@ -58,7 +58,7 @@ class imt_reg_model;
     fail_dist = 4;
     gain = 8;
     floor_value = 1;
-    erase_limit = 280;
+    erase_limit = 99;
     irq_mask = 0;
     for (int i = 0; i < 16; i++) begin
       mean_clip[i] = (8 + 2 * i > 31) ? 31 : 8 + 2 * i;

@@ -2,6 +2,9 @@
 
 typedef class imt_test;
 
+// Reset value of ERASE_LIMIT as the interface specification gives it
+localparam int ERASE_LIMIT_RESET = 99;
+
 // One built block and the flags that the specification gives it
 class imt_erase_case;
   string         kind;
@@ -28,6 +31,10 @@ class imt_erase_test;
   localparam int STATUS_CLEAN = 0;
   localparam int STATUS_LOW_CONFIDENCE = 4;
 
+  // ERASE_LIMIT above every count that the column-rule kinds and table bursts draw, so that only the column rule
+  // flags them
+  localparam int COLUMN_RULE_LIMIT = 280;
+
   imt_test        test;
   imt_env         env;
   bit [6:0]       column_of [127];
@@ -36,7 +43,7 @@ class imt_erase_test;
   imt_erase_case  case_at [int];
   int             gain = 8;
   int             floor_value = 1;
-  int             erase_limit = 280;
+  int             erase_limit = ERASE_LIMIT_RESET;
   bit             lane_seen [160];
   int             spill_until;
   int             long_runs_built;
@@ -469,6 +476,8 @@ class imt_erase_test;
     string kinds [$];
     env.keep_seen = 1;
     test.write(12'h010, test.framer_value(8, 1, 5, 4));
+    erase_limit = COLUMN_RULE_LIMIT;
+    test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
 
     // Start the streams at lanes 0 and 159 and at two random lanes, each from its own class modulo 32, so that
     // their blocks start at 20 distinct lanes. Runs that end at the block end need blocks that start at 7 (131
@@ -491,7 +500,7 @@ class imt_erase_test;
     prefix = choose_start(lanes, "edge_run_132", '{"long_run", "long_run", "long_run", "long_run", "long_run",
                                                   "long_run"}, kinds);
     run_stream(prefix, kinds);
-    erase_limit = 280;
+    erase_limit = ERASE_LIMIT_RESET;
     test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
 
     distinct = 0;
@@ -518,6 +527,8 @@ class imt_erase_test;
     int exact;
     env.keep_seen = 1;
     test.write(12'h010, test.framer_value(8, 1, 5, 4));
+    erase_limit = COLUMN_RULE_LIMIT;
+    test.write(12'h014, test.cond_value(gain, floor_value, erase_limit));
     flat = '{'{16, 24}, '{16, 16}, '{12, 20}, '{24, 31}, '{0, 0}};
     exact = 0;
     for (int setting = 0; setting < 5; setting++) begin

@@ -481,15 +481,20 @@ class imt_test;
     return count;
   endfunction
 
-  // One burst per clean block, every block out with its sent payload, and the column rule on runs past 131
+  // One burst per clean block, every block out with its sent payload and flagged by ERASE_LIMIT and the column rule
   task erasure();
-    localparam int RUN_LIMIT = 131;
+    localparam int COLUMN_DEPTH = 2;
+    localparam int COLUMN_COUNT = 4;
+    // Longest burst whose 20-lane groups stay within ERASE_LIMIT at any alignment
+    localparam int SHORT_MAX = (ERASE_LIMIT_RESET / 20 > 1) ? 20 * (ERASE_LIMIT_RESET / 20) - 19 : 1;
+    localparam int LONG_MIN = (ERASE_LIMIT_RESET < 256) ? ERASE_LIMIT_RESET + 1 : 256;
     imt_stream st;
     int block_of [int];
     bit lead_blocks [int];
     int erased [int];
-    int short_runs;
-    int long_runs;
+    bit expect_low [int];
+    int expect_clean_count;
+    int expect_low_count;
     int index;
     env.keep_seen = 1;
     st = new();
@@ -507,10 +512,10 @@ class imt_test;
       s = spec();
       start = st.llr.size();
 
-      // Draw short, long and free lengths in turn, so both classes occur
+      // Draw lengths that stay within ERASE_LIMIT, lengths past it and free ones in turn, so both classes occur
       case (i % 3)
-        0: length = $urandom_range(1, 101);
-        1: length = $urandom_range(121, 256);
+        0: length = $urandom_range(1, SHORT_MAX);
+        1: length = $urandom_range(LONG_MIN, 256);
         default: length = $urandom_range(1, 256);
       endcase
 
@@ -528,23 +533,30 @@ class imt_test;
     end
     st.pack();
 
-    // Count each block's erased positions from its flags, which must form one run
+    // Count each block's erased positions and erasure-full columns from its flags, which must form one run
     foreach (block_of[start]) begin
       int first;
       int last;
+      int depth [128];
+      int full_columns;
       erased[start] = erased_positions(st, start, first, last);
       if (erased[start] == 0 || last - first + 1 != erased[start])
         env.fail($sformatf("burst block %0d at %0d: %0d erased positions in %0d..%0d, not one run", block_of[start],
                            start, erased[start], first, last));
-      if (erased[start] <= RUN_LIMIT) short_runs++;
-      else long_runs++;
+      foreach (depth[c]) depth[c] = 0;
+      for (int k = first; k >= 0 && k <= last; k++) depth[k % 128]++;
+      full_columns = 0;
+      foreach (depth[c]) if (depth[c] >= COLUMN_DEPTH) full_columns++;
+      expect_low[start] = erased[start] > ERASE_LIMIT_RESET || full_columns >= COLUMN_COUNT;
+      if (expect_low[start]) expect_low_count++;
+      else expect_clean_count++;
     end
-    progress($sformatf("24 clean blocks with one burst each, %0d with at most %0d erased positions, %0d with more",
-                       short_runs, RUN_LIMIT, long_runs));
+    progress($sformatf("24 clean blocks with one burst each, %0d expected clean, %0d low-confidence (ERASE_LIMIT %0d)",
+                       expect_clean_count, expect_low_count, ERASE_LIMIT_RESET));
     play(st);
     drain();
 
-    // Check every burst block against the sent payload and the run rule
+    // Check every burst block against the sent payload and the low-confidence rules
     index = 0;
     foreach (env.seen[i]) begin
       imt_seen_block released;
@@ -570,7 +582,7 @@ class imt_test;
       if (released.payload != sent.payload)
         env.fail($sformatf("burst block %0d at %0d: %0d payload bits differ from the sent block", block_of[start],
                            start, $countones(released.payload ^ sent.payload)));
-      if (erased[start] <= RUN_LIMIT) begin
+      if (!expect_low[start]) begin
         if (!clean)
           env.fail($sformatf("burst block %0d at %0d: %0d erased positions in one run, not clean (status 0x%08h)",
                              block_of[start], start, erased[start], released.status));
@@ -584,8 +596,7 @@ class imt_test;
       index++;
     end
     if (index != 24) env.fail($sformatf("%0d of 24 burst blocks came out", index));
-    $display("erasure: %0d blocks with at most %0d erased positions, %0d with more, %0d out", short_runs, RUN_LIMIT,
-             long_runs, index);
+    $display("erasure: %0d blocks expected clean, %0d low-confidence, %0d out", expect_clean_count, expect_low_count, index);
     require("erase_flags", 20);
     require("erasure_short_run_clean", 6);
     require("erasure_long_run_flagged", 6);
@@ -687,7 +698,7 @@ class imt_test;
     full_columns = 0;
     foreach (depth[i]) if (depth[i] >= COLUMN_DEPTH) full_columns++;
     mean = total >> 14;
-    expect_low = mean < 1 || erased > 280 || full_columns >= COLUMN_COUNT;
+    expect_low = mean < 1 || erased > ERASE_LIMIT_RESET || full_columns >= COLUMN_COUNT;
     $display("recorded block: %0d erased positions, %0d columns with %0d or more, mean %0d, %0s", erased,
              full_columns, COLUMN_DEPTH, mean, expect_low ? "low-confidence" : "confident");
 
@@ -895,7 +906,7 @@ class imt_test;
     progress("DR4 gain 3 blocks");
     play(st);
     drain();
-    write(12'h014, cond_value(8, 1, 280));
+    write(12'h014, cond_value(8, 1, ERASE_LIMIT_RESET));
 
     // DR3: lock count 1 and 15, slip inside a block, new marker inside the lock-lost block
     for (int i = 0; i < 2; i++) begin

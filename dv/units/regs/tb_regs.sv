@@ -21,6 +21,7 @@ module tb_regs;
   localparam bit [9:0] W_MEAN = 10'h040;
   localparam bit [9:0] W_ALPHA = 10'h050;
   localparam bit [9:0] W_BETA = 10'h058;
+  localparam bit [14:0] ERASE_LIMIT_RESET = 15'd99;
 
   typedef enum {
     KIND_NONE,
@@ -49,7 +50,7 @@ module tb_regs;
       W_ALIGN_LO: return 32'h6C47_F902;
       W_ALIGN_HI: return 32'hB5D3_8A1E;
       W_FRAMER: return {5'd0, 7'd4, 4'd4, 4'd5, 4'd3, 2'd0, 6'd8};
-      W_COND: return {1'b0, 15'd280, 4'd0, 4'd1, 3'd0, 5'd8};
+      W_COND: return {1'b0, ERASE_LIMIT_RESET, 4'd0, 4'd1, 3'd0, 5'd8};
       default: ;
     endcase
     if (word >= W_MEAN && word < W_MEAN + 16) begin
