@@ -314,11 +314,16 @@ A block is low-confidence when the mean of its conditioned LLR magnitudes is
 below FLOOR, when more of its positions were erased than ERASE_LIMIT, or when
 at least 4 of its 128 columns hold 2 or more erased positions each. Such a
 block is never clean, and its payload and the other status bits are output as
-for any other block. The default ERASE_LIMIT of 280 is the largest number of
-positions that one erasure burst of 256 bits can erase, because an erase flag
-covers 20 whole lanes. Note that a block which the column rule leaves alone
-holds at most 131 erased positions, so ERASE_LIMIT decides a block only when
-it is set below 131.
+for any other block.
+
+The default ERASE_LIMIT is 99, so a block with 100 or more erased positions
+is low-confidence, as is one burst of 5 or more whole erase flags. In noise
+near the decoder's threshold, blocks that carried one such burst and set no
+other rule were decoded to a wrong codeword and reported clean in about 1 of
+4,000, while no block without erasures was (chapter "Decoding accuracy",
+section "Erasure bursts in noise"). The reset value lies below 131 because a
+block which the column rule leaves alone holds at most 131 erased positions,
+so an ERASE_LIMIT of 131 or more flags no block that the column rule does not.
 
 The column rule flags a block whose erasures leave the column code unable to
 correct. Every nonzero codeword of the product code has at least 4 columns of
@@ -332,13 +337,14 @@ positions in every column.
 One run of consecutive erased positions sets the column rule exactly when it
 is longer than 131 positions. A block with one burst of 7 or more whole erase
 flags (140 positions or more) is therefore low-confidence even when it decodes
-correctly, while a burst of up to 6 flags (120 positions) leaves it clean. The
-rule is a necessary condition only. Erasures and wrong signs together can
-still favour a wrong codeword, as any wrong signs can in a block without
-erasures, but erasures that set none of the rules cover at most 7 of the 16
-positions of any weight-16 codeword. This holds for any number of bursts,
-because the 20-lane groups of one block start at columns that are equal
-mod 4, so two whole groups that share a column share 4 of them.
+correctly, whatever ERASE_LIMIT holds, while a burst of up to 6 flags (120
+positions) is judged by ERASE_LIMIT alone. The column rule is a necessary
+condition only. Erasures and wrong signs together can still favour a wrong
+codeword, as any wrong signs can in a block without erasures, but erasures
+that set none of the rules cover at most 7 of the 16 positions of any
+weight-16 codeword. This holds for any number of bursts, because the 20-lane
+groups of one block start at columns that are equal mod 4, so two whole
+groups that share a column share 4 of them.
 
 Pass tables
 ~~~~~~~~~~~
@@ -500,7 +506,7 @@ gets pslverr and has no effect.
    * - 0x014
      - COND
      - RW
-     - 4..0 GAIN in 1/8 (8), 11..8 FLOOR (1), 30..16 ERASE_LIMIT (280)
+     - 4..0 GAIN in 1/8 (8), 11..8 FLOOR (1), 30..16 ERASE_LIMIT (99)
    * - 0x018
      - STATUS
      - RO

@@ -180,10 +180,9 @@ hunting weights keep markers whole.
 
 ALIGN_LO and ALIGN_HI are written with their current value, because another
 word would stop every lock for the rest of the stream. The write still clears
-a candidate while the framer hunts. ERASE_LIMIT keeps its reset value. Raising
-it would change no flag, because a block that the column rule leaves alone
-holds at most 131 erased positions (interface specification, section "Low
-confidence").
+a candidate while the framer hunts. ERASE_LIMIT is never written above its
+reset value, because above it an erasure burst in noise can hide a wrong
+codeword (interface specification, section "Low confidence").
 
 The crossed mode is a weighted field of the block transaction
 (``cross_mode``: none 8, miss 3, slip 1 and match 2 while the framer is
@@ -427,13 +426,15 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        variants below change the settings.
    * - top_erasure
      - Three clean blocks to lock, then 24 clean blocks with one erasure burst
-       each. The burst lengths are drawn in turn from 1 to 101, 121 to 256 and
-       1 to 256 bits, so that both classes below occur, and the 20-lane groups
-       of each burst stay inside its block. Every block must come out with the
-       payload that was sent. A block whose erase flags cover at most 131
-       positions must be clean, and one with more must be low-confidence and
-       not clean (chapter "Interface specification", section "Low
-       confidence"). The test prints the size of each class.
+       each, at the reset ERASE_LIMIT of 99. The burst lengths are drawn in
+       turn from 1 to 61 bits, whose groups never cover more than 99
+       positions, from 100 to 256 bits and from 1 to 256 bits, so that both
+       classes below occur, and the 20-lane groups of each burst stay inside
+       its block. Every block must come out with the payload that was sent. A
+       block whose erase flags cover at most 99 positions and leave at most 3
+       columns with 2 erased positions must be clean, and any other must be
+       low-confidence and not clean (chapter "Interface specification",
+       section "Low confidence"). The test prints the size of each class.
    * - top_erase_cols
      - 32 blocks on a clean channel with erasures of the kinds below, in four
        streams of 8 blocks, each from a receive reset. The streams start from
@@ -441,7 +442,9 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        distinct lanes. The low_confidence bit of every block must follow from
        its packed input by the rules of the chapter "Decoding algorithm",
        section "Conditioning", and a block reported clean must carry the sent
-       payload.
+       payload. ERASE_LIMIT is written above the erased count of every block
+       (table of stream starts below), so that the column rule alone flags
+       them.
    * - top_two_rows
      - A recorded block (``dv/tests/cases/two_rows_block.txt``) of noise at
        5.25 dB with 280 erased positions, 260 of them in one run over two
@@ -458,8 +461,9 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        burst of 100 to 256 bits each, every third in the parity rows, under
        five sets of ALPHA and BETA far above their reset values: flat alpha
        16 and beta 24, flat 16 and 16, flat 12 and 20, flat 24 and 31, and
-       random alpha 12 to 24 and beta 16 to 31 per pass. Every block must
-       come out with the sent payload.
+       random alpha 12 to 24 and beta 16 to 31 per pass, with ERASE_LIMIT
+       written to 280. Every block must come out with the sent payload, and
+       its low_confidence bit must follow the column rule.
    * - top_latency
      - Latency from the last bit (exactly L_REL) and from the first bit (at
        most 480) on every block of gap-free streams at three phases
