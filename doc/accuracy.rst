@@ -195,14 +195,14 @@ with one erasure burst are decoded wrong and would be reported clean under
 each depth.
 
 Every block is drawn and sent as for the curves above (Q = 1), decoded at the
-reset value of every register, with early termination on, and its status is
-formed by the rules of the chapter "Decoding algorithm". The input codes
-under a burst are random, as in the testbench, and the erased positions get
-magnitude 0 and keep that random sign. Blocks are decoded in batches of 50,
-in order from a receive reset, so the first block of a batch uses mean-table
-entry 15. A block is wrong when its payload differs from the sent payload.
-It is wrong and clean when it is also a codeword of the product code with
-the sent alignment field and no low-confidence rule holds.
+reset value of every register except ERASE_LIMIT (below), with early
+termination on, and its status is formed by the rules of the chapter "Decoding
+algorithm". The input codes under a burst are random, as in the testbench, and
+the erased positions get magnitude 0 and keep that random sign. Blocks are
+decoded in batches of 50, in order from a receive reset, so the first block of
+a batch uses mean-table entry 15. A block is wrong when its payload differs
+from the sent payload. It is wrong and clean when it is also a codeword of the
+product code with the sent alignment field and no low-confidence rule holds.
 
 .. list-table:: Burst classes
    :header-rows: 1
@@ -298,6 +298,76 @@ positions, 429 were wrong and 4 were wrong and clean (0.004 to 0.034%). The
 column rule at depth 2 therefore does not remove every wrong and clean block
 that one burst can cause in noise. Each of these runs takes 4 minutes.
 
+The trial holds ERASE_LIMIT at 280, the earlier reset value, so that the
+column rule decides alone. Shorter runs and blocks without erasures near the
+decoder's threshold were run the same way, 20,000 blocks per run length
+(seeds 120, 140, 160 and 180) and 10,000 blocks without erasures at 4.2 dB
+(seed 11), for example:
+
+.. code-block:: sh
+
+   make erasure-trial JOBS=3 ERASURE_SEED=160 ERASURE_ARGS="--no-cover --ebn0 4.5 --run-length 60:60 --run-blocks 20000 --rows-blocks 0 --none-blocks 0"
+   make erasure-trial JOBS=3 ERASURE_SEED=11 ERASURE_ARGS="--no-cover --ebn0 4.2 --run-blocks 0 --rows-blocks 0 --none-blocks 10000"
+
+.. list-table:: Wrong and clean blocks by run length, column rule at depth 2
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Erased run
+     - Blocks
+     - Wrong
+     - Wrong and clean
+   * - 4.5
+     - 20
+     - 20,000
+     - 28
+     - 0 (0 to 0.018%)
+   * - 4.5
+     - 40
+     - 20,000
+     - 46
+     - 0 (0 to 0.018%)
+   * - 4.5
+     - 60
+     - 20,000
+     - 101
+     - 1 (0.000 to 0.028%)
+   * - 4.5
+     - 80
+     - 20,000
+     - 184
+     - 2 (0.001 to 0.036%)
+   * - 4.5
+     - 100
+     - 30,000
+     - 429
+     - 4 (0.004 to 0.034%)
+   * - 4.5
+     - 120
+     - 30,000
+     - 690
+     - 10 (0.016 to 0.061%)
+   * - 4.5
+     - none
+     - 30,000
+     - 21
+     - 0 (0 to 0.012%)
+   * - 4.2
+     - none
+     - 10,000
+     - 1,803
+     - 1 (0.000 to 0.056%)
+
+About 1 in 100 of the blocks that an erased run leads astray ends on another
+codeword and is reported clean, against 1 in 1,803 without erasures. The
+rate of wrong and clean blocks grows with the run, so no erasure count
+removes it entirely. ERASE_LIMIT resets to 99 because runs of 100 positions
+and more, 5 or more whole erase flags, gave the highest rates. A block with a
+shorter run at 4.5 dB came out wrong and clean about as often as a block
+without erasures at 4.2 dB, near the decoder's threshold. You can set
+ERASE_LIMIT lower to flag shorter bursts as well, at the cost of flagging
+blocks that decode correctly.
+
 The top-level testbench sends round(4y) at the code rate 14,400/16,384,
 which gives smaller input codes than the channel above. This run measures
 that channel at 5.25 dB:
@@ -311,10 +381,10 @@ depth 4 (0.50 to 0.83%), and none at depth 2. The run class gave 2 wrong
 blocks, 1 of them clean at both depths, and the blocks without erasures gave
 no wrong block.
 
-The default run takes 23 to 26 minutes on 3 processes (``JOBS=3``) of a shared machine. You can choose
-another seed with ``ERASURE_SEED`` and pass further options of
-``dv/py/erasure_trial.py`` in ``ERASURE_ARGS``, such as ``--ebn0``, the block
-count of each class, ``--run-length`` and ``--channel``.
+The default run takes 23 to 26 minutes on 3 processes (``JOBS=3``) of a shared
+machine. You can choose another seed with ``ERASURE_SEED`` and pass further
+options of ``dv/py/erasure_trial.py`` in ``ERASURE_ARGS``, such as ``--ebn0``,
+the block count of each class, ``--run-length`` and ``--channel``.
 
 Before the trial the target checks the specification's claims on erasures
 and weight-16 codewords, and it fails when one does not hold. For every run
@@ -330,6 +400,7 @@ at most 131 erased positions, whatever ERASE_LIMIT is, and covers at most 7
 positions of a weight-16 codeword. The check finds bursts that reach 7.
 
 These were not measured: the RTL, several bursts in one block, bursts of
-fewer than 100 positions, bursts of 132 to 255 positions other than two whole
-rows, other Eb/N0 points, register settings other than the reset values, and
-erased positions that carry the channel value instead of a random code.
+fewer than 100 positions other than the runs of 20 to 80 at 4.5 dB, bursts
+of 132 to 255 positions other than two whole rows, other Eb/N0 points, other
+register settings, and erased positions that carry the channel value instead
+of a random code.

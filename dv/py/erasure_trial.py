@@ -21,6 +21,7 @@ import imt_fixed_model as fx  # noqa: E402
 BLOCK = fm.N * fm.N
 GROUP = 20
 FLOOR = 1
+# Held at the earlier reset value, above every burst drawn, so the column rule decides alone
 ERASE_LIMIT = 280
 COL_COUNT = 4
 OLD_DEPTH = 4
