@@ -316,14 +316,15 @@ at least 4 of its 128 columns hold 2 or more erased positions each. Such a
 block is never clean, and its payload and the other status bits are output as
 for any other block.
 
-The default ERASE_LIMIT is 99, so a block with 100 or more erased positions
-is low-confidence, as is one burst of 5 or more whole erase flags. In noise
-near the decoder's threshold, blocks that carried one such burst and set no
-other rule were decoded to a wrong codeword and reported clean in about 1 of
-4,000, while no block without erasures was (chapter "Decoding accuracy",
-section "Erasure bursts in noise"). The reset value lies below 131 because a
-block which the column rule leaves alone holds at most 131 erased positions,
-so an ERASE_LIMIT of 131 or more flags no block that the column rule does not.
+The default ERASE_LIMIT is 99, so a block with 100 or more erased positions is
+low-confidence, as is one burst of 5 or more whole erase flags. In noise near
+the decoder's threshold, blocks with one such burst that set no other rule
+were decoded to a wrong codeword and reported clean in about 1 of 4,000, and
+none of 30,000 blocks without erasures at the same point (chapter "Decoding
+accuracy", section "Erasure bursts in noise"). The reset value lies below 131
+because a block which the column rule leaves alone holds at most 131 erased
+positions, so an ERASE_LIMIT of 131 or more flags no block that the column
+rule does not.
 
 The column rule flags a block whose erasures leave the column code unable to
 correct. Every nonzero codeword of the product code has at least 4 columns of
@@ -339,12 +340,19 @@ is longer than 131 positions. A block with one burst of 7 or more whole erase
 flags (140 positions or more) is therefore low-confidence even when it decodes
 correctly, whatever ERASE_LIMIT holds, while a burst of up to 6 flags (120
 positions) is judged by ERASE_LIMIT alone. The column rule is a necessary
-condition only. Erasures and wrong signs together can still favour a wrong
-codeword, as any wrong signs can in a block without erasures, but erasures
-that set none of the rules cover at most 7 of the 16 positions of any
-weight-16 codeword. This holds for any number of bursts, because the 20-lane
-groups of one block start at columns that are equal mod 4, so two whole
-groups that share a column share 4 of them.
+condition only. Erasures that set none of the rules cover at most 7 of the
+16 positions of any weight-16 codeword, for any number of bursts, because the
+20-lane groups of one block start at columns that are equal mod 4, so two
+whole groups that share a column share 4 of them.
+
+Note that a clean block can still carry a wrong payload, because in noise
+the iterations can settle on another codeword, as with any decoder of this
+code. Without erasures this was seen in 1 of 10,000 blocks at 4.2 dB. Erased
+positions carry no evidence, so each burst that the rules leave unflagged
+raises this rate. At 4.5 dB one run of 60 or 80 positions gave 1 or 2
+wrong and clean blocks in 20,000 (same chapter and section). You can lower
+ERASE_LIMIT to flag shorter bursts too, at the cost of flagging blocks that
+decode correctly.
 
 Pass tables
 ~~~~~~~~~~~
