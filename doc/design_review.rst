@@ -229,6 +229,20 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        ``top_erasure`` checks the exact payload of every block and the clean
        bit of bursts up to 131 positions.
      - ``top_erasure``
+   * - R5-4
+     - A noisy block (4.5 dB) with one erasure run of 100 to 131 positions,
+       which no rule flags at an ERASE_LIMIT of 280, is decoded to a
+       weight-16 neighbour and reported clean in 7 of 30,000 blocks (runs of
+       exactly 120: 10 of 30,000), while 30,000 blocks without erasures gave
+       none.
+     - Medium
+     - ERASE_LIMIT resets to 99, so one burst of 5 or more whole erase flags
+       is low-confidence. Shorter runs still raise the rate of wrong and
+       clean blocks in noise (1 or 2 in 20,000 for runs of 60 and 80 at
+       4.5 dB), which the interface specification states with the setting
+       that trades it.
+     - ``top_erasure`` (three blocks of exactly 100 erased positions),
+       ``make erasure-trial`` (outside CI)
    * - R5-3
      - The test plan, the known-issues list and finding R4-4 still described
        the depth-4 rule and the open two-row case.
