@@ -229,6 +229,14 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        ``top_erasure`` checks the exact payload of every block and the clean
        bit of bursts up to 131 positions.
      - ``top_erasure``
+   * - R5-3
+     - The test plan, the known-issues list and finding R4-4 still described
+       the depth-4 rule and the open two-row case.
+     - Low
+     - Documents brought to the depth-2 rule, ``top_random_long`` taken off
+       the known failures.
+     - ``top_random_long`` (simulator and the Verilator draw of
+       ``make coverage``)
    * - R5-4
      - A noisy block (4.5 dB) with one erasure run of 100 to 131 positions,
        which no rule flags at an ERASE_LIMIT of 280, is decoded to a
@@ -243,11 +251,3 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        that trades it.
      - ``top_erasure`` (three blocks of exactly 100 erased positions),
        ``make erasure-trial`` (outside CI)
-   * - R5-3
-     - The test plan, the known-issues list and finding R4-4 still described
-       the depth-4 rule and the open two-row case.
-     - Low
-     - Documents brought to the depth-2 rule, ``top_random_long`` taken off
-       the known failures.
-     - ``top_random_long`` (simulator and the Verilator draw of
-       ``make coverage``)
