@@ -227,7 +227,8 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        so any rule that looks at the erasures alone must flag it on a clean
        channel too. The interface specification states the outcome, and
        ``top_erasure`` checks the exact payload of every block and the clean
-       bit of bursts up to 131 positions.
+       bit against the rules (with R5-4, bursts up to 99 positions are
+       clean).
      - ``top_erasure``
    * - R5-3
      - The test plan, the known-issues list and finding R4-4 still described
