@@ -202,14 +202,16 @@ Testbench code in ``dv/`` is not measured.
 Results
 -------
 
-``make coverage JOBS=4`` on commit 8597d41, with 4 threads a build, took
-2,068 s on the shared 8-core machine at a load average of 10 to 22 from other
-work, and no process of it passed 1,121 MB. The testbenches were built one at
+``make coverage JOBS=4`` on commit 6c662ea, with 4 threads a build, took
+1,522 s on the shared 8-core machine at a load average of 4 to 22 from other
+work, and no process of it passed 1,122 MB. The testbenches were built one at
 a time, so the runs began only after the last build. All 48 runs passed and
 were merged, ``top_random_long`` seed 1 among them, and every required cover
 point was hit at its count. That test was a known issue before the column
 rule was set to a depth of 2, because Verilator's random draw holds a noisy
 block whose erasure burst wipes two rows. The call passed with these figures.
+The same call on commit 8597d41, before the reset ERASE_LIMIT and the erasure
+test changed, gave the same figures in 2,068 s.
 
 .. list-table::
    :header-rows: 1
@@ -261,7 +263,7 @@ testbench took every branch arm of the framer, and the top-level tests alone
 took 98.1% of them. The report (``report.txt``) also gives each unit's figures
 from the unit and the top-level testbenches apart.
 
-The call before it, the coverage step of one ``.ci/run`` on a clean clone of
+An earlier call, the coverage step of one ``.ci/run`` on a clean clone of
 commit dc67f92 (``make coverage`` with ``JOBS=8`` on the idle machine), took
 681 s and reached 99.9% of the lines and 99.4% of the branch arms, with 97.5%
 of the framer's branches.
@@ -295,47 +297,47 @@ which the two-bit register never reaches with its three states.
    * - Testbench
      - Build with the unrolling, older call (s)
      - Build, CI call on dc67f92 (s)
-     - Build, call on 8597d41 (s)
+     - Build, call on 6c662ea (s)
    * - tb_top
      - 879
      - 232
-     - 302
+     - 242
    * - tb_siso
      - 758
      - 201
-     - 308
+     - 234
    * - tb_framer
      - 807
      - 121
-     - 360
+     - 219
    * - tb_out
      - 472
      - 33
-     - 54
+     - 45
    * - tb_blk_buf
      - 342
      - 31
-     - 66
+     - 37
    * - tb_cond
      - 1,614
      - 30
-     - 84
+     - 51
    * - tb_tx
      - 93
      - 17
-     - 34
+     - 20
    * - tb_iter_ctl
      - 80
      - 18
-     - 43
+     - 27
    * - tb_regs
      - 52
      - 15
-     - 31
+     - 21
 
 The older call built on 2 threads at a load average of 20 to 38, the CI
 call on 4 threads a build with two builds at a time on an idle machine, and
-the call on 8597d41 on 4 threads a build with one build at a time beside the
+the call on 6c662ea on 4 threads a build with one build at a time beside the
 other work of the machine, so the columns differ in more than the unrolling.
 
 Cover points
