@@ -1,4 +1,4 @@
-# Imatra-TPC 1.0 release candidate
+# Imatra-TPC 1.0
 
 Imatra-TPC is a 64 Gb/s soft-decision FEC engine for a coherent transponder
 DSP. It encodes, frames and decodes 16,384-bit blocks of an extended-Hamming
@@ -7,11 +7,14 @@ iterations, on a 160-bit bus at 400 MHz, and releases every block at one
 constant latency. The RTL is hand-written Verilog-2005 and the testbenches
 are SystemVerilog.
 
-This is the release candidate of version 1.0. Every feature is built, the full
-design meets 400 MHz in synthesis, and every unit passes layout with its
-routed netlist proved equal to the RTL. It is not yet a release, because one
-known issue below can report a wrong block as clean: a noisy block with one
-erasure burst that wipes two rows.
+This is version 1.0. Every feature is built, the full design meets 400 MHz
+in synthesis, every unit passes layout with its routed netlist proved equal
+to the RTL, and the synthesized netlist passes the gate-level checks. The
+known issues below hold no data corruption or hang. Like any decoder of this
+code, it can settle on a wrong codeword in noise and report it clean, and
+erased positions make that more likely. The measured rates are under
+"Measured results", and the low-confidence rules flag the erasure patterns
+that raised them most.
 
 ```
  rx_in (160 LLRs) --> framer --> conditioner --> input buffer (SRAM)
@@ -39,8 +42,8 @@ erasure burst that wipes two rows.
   in a row is more than FAIL_DIST bits off.
 - Symmetric requantization, erasure flags per 20 lanes, per-block mean that
   sets the next block's clip bound and beta scale, and a low-confidence flag
-  for weak blocks, heavily erased blocks and blocks whose erasures could hold
-  a codeword (4 or more columns with 4 or more erased positions each).
+  for weak blocks, blocks with more than ERASE_LIMIT (99) erased positions
+  and blocks with 4 or more columns of 2 or more erased positions each.
 - Eight 16-stage SISO lanes shared by two decoding contexts, six half
   iterations per block, early termination on a product codeword. A position
   that no test pattern reaches and that holds no reliability gets no beta, so
@@ -104,13 +107,14 @@ and a closing `N passed, N failed` line. Tests listed in
 
 These targets run outside CI: `make synth` (full design), `make pnr` (layout
 of every unit with the routed-netlist proofs), `make gate` (gate-level
-top-level test and start from X on the `make synth` netlist), `make accuracy`
-and `make accuracy-rtl`.
+top-level test and start from X on the `make synth` netlist), `make accuracy`,
+`make accuracy-rtl` and `make erasure-trial` (wrong clean blocks under
+erasure bursts in noise, on the bit-exact model).
 
 ## Measured results
 
 Each figure was measured with the make target named beside it, on the
-release candidate's RTL unless the row says otherwise. Runs outside CI were
+release RTL unless the row says otherwise. Runs outside CI were
 made on a shared 8-core machine, so their times are upper bounds.
 
 | Figure | Target | Measured | Make target |
@@ -118,10 +122,12 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order, 2,014 to 2,024 blocks at each of five settings, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
-| Clean blocks with one erasure burst of up to 256 bits | zero output errors | 22 of 22 blocks clean, payload exact | `make test` (top_erasure) |
-| Clean blocks with one erasure burst of 100 to 256 bits and pass tables far above their reset values | zero output errors | 30 of 30 blocks exact at five table sets up to alpha 24 and beta 31 | `make test` (top_tables) |
+| Clean blocks with one erasure burst of up to 256 bits | zero output errors | 24 of 24 payloads exact; the 9 blocks with at most 99 erased positions clean, the 15 with more low-confidence (interface specification, "Low confidence") | `make test` (top_erasure) |
+| Clean blocks with one erasure burst of 100 to 256 bits and pass tables far above their reset values | zero output errors | 30 of 30 payloads exact at five table sets up to alpha 24 and beta 31 | `make test` (top_tables) |
 | The same on the bit-exact model | no wrong codeword | 0 in 150 blocks at the reset tables and 0 in 40 blocks at each of 25 flat tables | `make pycheck` |
-| Blocks whose erasure bursts, under ERASE_LIMIT, cover a weight-16 codeword | never clean (interface specification, "Low confidence") | every such block low-confidence and none clean, 30 blocks at 20 start lanes | `make test` (top_erase_cols) |
+| Blocks with 4 columns of 2 or more erased positions, among them erasures over a weight-16 codeword | never clean (interface specification, "Low confidence") | every such block low-confidence, blocks with exactly 3 such columns and runs of 131 positions not flagged by the column rule, 32 blocks at 20 start lanes | `make test` (top_erase_cols) |
+| The noisy block whose burst wiped two rows and that decoded to a weight-16 neighbour reported clean (design review R4-4) | never clean | low-confidence, design and model agree | `make test` (top_two_rows) |
+| Wrong blocks reported clean in noise, bit-exact model, one erasure burst | none in the requirements (a property of the code and the flag rules, interface specification, "Low confidence") | without erasures 0 in 30,000 at 4.5 dB and 1 in 10,000 at 4.2 dB; one run of 20, 40, 60, 80 positions at 4.5 dB 0, 0, 1, 2 in 20,000 each; two wiped rows 147 in 20,000 at 4.5 dB under the earlier depth-4 rule and 0 now (all flagged); runs of 100 to 131 positions 7 in 30,000 at 4.5 dB, all flagged by the reset ERASE_LIMIT | `make erasure-trial` |
 | Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
 | The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.032 dB (4.199 dB) | `make accuracy` |
 | All-zero payload from every one of the 128 start rows | true phase within three drops | every row, at most three drops | `make test` (top_zero_rows0 to 7) |
@@ -129,7 +135,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +0.8 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the conditioner and SISO lane again on the release RTL (11 minutes) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
 | Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (42 s and 44 s, 4.0 GB), on the netlist of run 7 | `make gate` |
-| Formal proofs | proved or bounded with depth | 3 proved, transmit FIFO bounded to 64 and 40 cycles | `make formal` |
+| Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.5% or more of lines and branches, 99.9% and 99.4% in all, every required cover point hit; 46 of 47 runs merged, `top_random_long` a known failure in Verilator (see the known issues) | `make coverage` (in `make ci`, 681 s on 8 cores) |
@@ -140,7 +146,8 @@ made on a shared 8-core machine, so their times are upper bounds.
 
 | Item | Reason |
 |---|---|
-| Wrong clean block under noise with two erased rows | A burst that wipes two whole rows leaves every column with 2 erased positions, so the column code can only detect an error. In noise a few weak wrong signs on 4 columns can then lead the iterations to a weight-16 neighbour of the sent block, which is reported clean although the channel favours the sent block. `top_random_long` seed 1 hits one such block (5.25 dB, 280 erased positions) in the Verilator draw of `make coverage` and is listed in `dv/known_failures.list`; the simulator's draw of the same seed passes. A column rule at depth 2 (4 columns with 2 or more erased positions each) would flag these blocks, and with them every burst of more than about 131 positions; it is not built. |
+| Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Writing ERASE_LIMIT up to 131 keeps bursts of up to 6 erase flags clean at the cost of those rates. |
+| CI takes longer than its aim | `.ci/run` took 38 minutes on the release candidate, over the half-hour aim. Its coverage step took 681 s of that; the other steps were not timed one by one. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
