@@ -293,12 +293,12 @@ their zero test and the slot issue, which loads alpha, beta and the clip bound.
      - 10,780
      - 8,449.6
    * - imt_llr_cond
-     - 163.6
+     - 138.0
      - 0
-     - 249
-     - 25,952
+     - 226
+     - 25,932
      - 4,210
-     - 3,546.9
+     - 3,545.3
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -342,21 +342,23 @@ their zero test and the slot issue, which loads alpha, beta and the clip bound.
      - 3,833
      - 2,692.9
    * - imt_regs
-     - 423.8
+     - 378.0
      - 0
-     - 414
-     - 4,443
-     - 1,110
-     - 712.4
+     - 406
+     - 4,453
+     - 1,117
+     - 715.0
 
-The rows of the framer and the conditioner are from the synthesis that
+The rows of the conditioner and the registers are from the synthesis that
+``make pnr PNR_UNITS="imt_regs imt_llr_cond"`` ran on commit 3ec6e12, with
+the RTL of run 9. The row of the framer is from the synthesis that
 ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"`` ran on commit 0734ce1,
-with the RTL of run 8. The framer alone has its worst path from the shadow
+with the same framer RTL. The framer alone has its worst path from the shadow
 flag of the lock module to its end-of-block count, through 34 cells, and the
 same path sets its estimate. The row of the SISO lane is from the synthesis
 that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"`` ran on commit
-f47ad29, with the RTL of runs 7 and 8. The rows of ``imt_iter_ctl``,
-``imt_out`` and ``imt_regs`` are from before the FAIL_DIST field was added.
+f47ad29, with the RTL of runs 7 to 9. The rows of ``imt_iter_ctl`` and
+``imt_out`` are from before the FAIL_DIST field was added.
 The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
 ``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
 an output port or a register, which carry the port budget on both sides.
@@ -482,15 +484,15 @@ Results
      - 5,563
      - 0
      - 0
-     - 641.4
-     - 18.8
-     - 790.2
-     - 21.6
-     - 786.6
+     - 657.9
+     - 19.0
+     - 803.4
+     - 22.4
+     - 786.9
      - yes
      - passed
-     - 72
-     - 4
+     - 138
+     - 5
    * - ``imt_tx``
      - 20,801
      - 0
@@ -518,18 +520,18 @@ Results
      - 95
      - 44
    * - ``imt_llr_cond``
-     - 30,088
+     - 30,040
      - 0
      - 0
-     - 656.5
-     - 12.6
-     - 1,199.2
-     - 1.5
-     - 3,838.2
+     - 656.2
+     - 11.9
+     - 1,188.4
+     - 2.2
+     - 3,837.1
      - yes
      - passed
-     - 138
-     - 23
+     - 224
+     - 31
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -599,8 +601,8 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - Wall time
    * - ``make pnr``
      - 42065f8
-     - The seven units other than ``imt_llr_cond``, ``imt_siso_lane`` and
-       ``imt_rx_framer``
+     - The six units other than ``imt_regs``, ``imt_llr_cond``,
+       ``imt_siso_lane`` and ``imt_rx_framer``
      - 32 min 28 s for all ten units
    * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
      - f47ad29
@@ -608,21 +610,27 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - 11 min 14 s
    * - ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"``
      - 0734ce1
-     - ``imt_llr_cond`` and ``imt_rx_framer``
+     - ``imt_rx_framer``
      - 7 min 55 s
+   * - ``make pnr PNR_UNITS="imt_regs imt_llr_cond"``
+     - 3ec6e12
+     - ``imt_regs`` and ``imt_llr_cond``
+     - 7 min 1 s
 
-All three calls passed, and the times include synthesis and the proofs. The
+All four calls passed, and the times include synthesis and the proofs. The
 first call laid out all ten units in one run, and every unit passed. The
 second call laid out the conditioner and the SISO lane again after the erasure
 column rule of the conditioner and the zero-reliability rule of the lane were
 added. The third laid out the conditioner and the framer again on the RTL of
-synthesis run 8, and its peak memory was 1.7 GB. The RTL of the other seven
-units is the same at all three commits, and that of the SISO lane at the last
-two, except for the erasure depth in the shared parameter file, which only the
-conditioner reads. The earlier layouts of one unit at a time
-(``make pnr PNR_UNITS=UNIT``) had given the same slacks, cells and areas as
-the first call. The machine was shared with other jobs, so the runtimes are
-upper bounds.
+synthesis run 8, and its peak memory was 1.7 GB. The fourth laid out the
+registers and the conditioner again after the reset value of ERASE_LIMIT
+became 99, on the release RTL of synthesis run 9, and its peak memory was
+0.8 GB. Between the commits of the calls, the RTL of a unit changed only
+where a later call laid it out again, except for the erasure depth in the
+shared parameter file, which only the conditioner reads. The earlier layouts
+of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same
+slacks, cells and areas as the first call. The machine was shared with other
+jobs, so the runtimes are upper bounds.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
