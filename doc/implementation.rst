@@ -104,12 +104,13 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized eight times with ``make synth``, the first
-two on 8 threads and the last six on 4, 4, 6, 4, 4 and 4 threads, and every unit
-alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
-running other jobs during these runs, at a load of 30 to 60 on 8 cores for
-runs 1 to 7 and of 6 to 10 for run 8, so the runtimes are upper bounds. A negative slack is a failing path, and such paths
-are fixed in the RTL, never by relaxing the clock.
+The full design was synthesized nine times with ``make synth``, the first
+two on 8 threads and the last seven on 4, 4, 6, 4, 4, 4 and 4 threads, and
+every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
+machine was running other jobs during these runs, at a load of 30 to 60 on 8
+cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
+upper bounds. A negative slack is a failing path, and such paths are fixed in
+the RTL, never by relaxing the clock.
 
 .. list-table:: Full design (``make synth``)
    :header-rows: 1
@@ -122,7 +123,8 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 5
      - Run 6
      - Run 7
-     - Run 8 (release)
+     - Run 8
+     - Run 9 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -132,11 +134,13 @@ are fixed in the RTL, never by relaxing the clock.
      - +54.0
      - +154.1
      - +267.2
+     - +53.6
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
      - 0
      - 0
@@ -150,6 +154,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 0
      - +2
      - +17
+     - +13
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -159,6 +164,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 2,824,506
      - 2,842,840
      - 2,843,513
+     - 2,843,031
    * - Flops
      - 644,198
      - 644,589
@@ -168,7 +174,9 @@ are fixed in the RTL, never by relaxing the clock.
      - 646,465
      - 654,536
      - 654,408
+     - 654,408
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -186,6 +194,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 428,118.1
      - 431,736.6
      - 431,385.0
+     - 431,261.9
    * - Runtime (s)
      - 880
      - 588
@@ -195,6 +204,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 293
      - 316
      - 390
+     - 635
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -204,6 +214,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 7,063
      - 7,511
      - 7,449
+     - 7,675
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -235,12 +246,12 @@ estimate of +2 ps is set by the path from the tag pipeline of the SISO lanes
 to the beta register of the iteration controller (``u_iter_ctl.siso_in_beta``).
 The reports of run 7 were not kept.
 
-Run 8 is the release design, on commit 0734ce1. It took the erasure column
-counts of the conditioner at a depth of 2 with 2-bit counters, and the lock
-module without the unreachable wait of a pending hunt. No other RTL changed
-after run 7. The table gives its worst path and the path that sets its layout
-estimate, as ``paths.rpt`` and ``estimate.rpt`` of the run show them. Cells
-counts the cells between the start and end registers.
+Run 8, on commit 0734ce1, took the erasure column counts of the conditioner
+at a depth of 2 with 2-bit counters, and the lock module without the
+unreachable wait of a pending hunt. No other RTL changed after run 7. The
+table gives its worst path and the path that sets its layout estimate, as
+``paths.rpt`` and ``estimate.rpt`` of the run show them. Cells counts the
+cells between the start and end registers.
 
 .. list-table:: Worst paths of run 8
    :header-rows: 1
@@ -274,6 +285,17 @@ estimate runs from the group field of the last tag stage through the early
 termination monitor (``imt_iter_term``), where the group selects the restart
 and the check-matrix columns of all 1,024 cross-syndrome bits, then through
 their zero test and the slot issue, which loads alpha, beta and the clip bound.
+
+Run 9 is the release design, on commit f9686ea, whose RTL differs from
+that of run 8 only in the reset value of ERASE_LIMIT (99), which the
+registers and the conditioner read. Its worst path runs from the shadow flag
+of the lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block
+count (``frm_eob_cnt_q``) at +53.6 ps, the start point of run 7, and its
+layout estimate of +13 ps is set by the path from the slot counter of the
+iteration controller (``u_iter_ctl.slot_cnt``) to the input register of a
+SISO lane (``u_siso.g_lane[3].u_lane.lane_y_s1``). The framer's RTL is the
+same in runs 8 and 9, so the move of its worst path from +267.2 ps to
++53.6 ps comes from synthesis alone, as between runs 6 and 7.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -828,12 +850,12 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 8 of ``make synth`` (section "Results"),
-2,843,513 cells of which 654,408 are flops, and 12 macros, on commit 0734ce1.
+The release netlist is that of run 9 of ``make synth`` (section "Results"),
+2,843,031 cells of which 654,408 are flops, and 12 macros, on commit f9686ea.
 The figures below were measured by ``make gate`` on it, with the same RTL, on
 a shared 8-core machine running other jobs, so the times are upper bounds.
-The whole target took 108 s of wall time. The netlists of runs 7, 6, 5 and 3
-passed the same three tests.
+The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
+3 passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
    :header-rows: 1
@@ -847,20 +869,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 51
-     - 3,985
+     - 53
+     - 4,002
      - passed
    * - xstart
      - netlist
      - 1,600
      - 52
-     - 4,078
+     - 4,022
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 4.2
-     - 351
+     - 3.4
+     - 453
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
