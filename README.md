@@ -131,10 +131,10 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
 | The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.032 dB (4.199 dB) | `make accuracy` |
 | All-zero payload from every one of the 128 start rows | true phase within three drops | every row, at most three drops | `make test` (top_zero_rows0 to 7) |
-| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +154.1 ps, TNS 0, 2,842,840 cells, 654,536 flops, 431,737 um² (run 7) | `make synth` |
-| Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +0.8 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the conditioner and SISO lane again on the release RTL (11 minutes) | `make pnr` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +53.6 ps, TNS 0, 2,843,031 cells, 654,408 flops, 431,262 um², layout estimate +13 ps (run 9) | `make synth` |
+| Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +2.2 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the units whose RTL changed later again (conditioner and SISO lane, 11 minutes; conditioner and framer, 8 minutes; registers and conditioner on the release RTL, 7 minutes) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
-| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (42 s and 44 s, 4.0 GB), on the netlist of run 7 | `make gate` |
+| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (53 s and 52 s, 4.0 GB), on the netlist of run 9 | `make gate` |
 | Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
