@@ -266,8 +266,8 @@ commit dc67f92 (``make coverage`` with ``JOBS=8`` on the idle machine), took
 681 s and reached 99.9% of the lines and 99.4% of the branch arms, with 97.5%
 of the framer's branches.
 
-The framer's own testbench reached 92.4% of its branches in that call, and
-the top-level tests brought it to 97.5%. Four ``else`` arms of
+In the CI call on dc67f92 the framer's own testbench reached 92.4% of its
+branches, and the top-level tests brought it to 97.5%. Four ``else`` arms of
 ``imt_rx_framer_lock.v`` were not taken. Three of them need a block start of
 the locked grid that is not framed, because the previous framed block has not
 ended, and a miss or a last miss on that block's marker. These arms are
@@ -281,11 +281,11 @@ one word. A drop sets that position only after a start marked one word ahead,
 so it is always due in the next word. ``make formal`` proves this for the lock
 module with every input free, and the arm has been removed. The framer test
 also gained a verify miss below a true marker in the same word, whose hunt
-goes on to verify, an arm that only the top-level tests took before. On
-commit 0734ce1 ``scripts/coverage.py --only framer`` (the script of ``make
-coverage``, on 2 jobs) measured 100.0% of the framer's lines and branches
-from its own testbench. The measurement over all tests has not been run
-again since.
+goes on to verify, an arm that only the top-level tests took before. On commit
+0734ce1 ``scripts/coverage.py --only framer`` (the script of ``make
+coverage``, on 2 jobs) measured 100.0% of the framer's lines and branches from
+its own testbench. The call on 8597d41 above measured the same over all tests.
+
 The line of ``imt_tx.v`` not run is the ``default`` arm of the step state,
 which the two-bit register never reaches with its three states.
 
