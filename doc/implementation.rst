@@ -104,12 +104,13 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized eight times with ``make synth``, the first
-two on 8 threads and the last six on 4, 4, 6, 4, 4 and 4 threads, and every unit
-alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The machine was
-running other jobs during these runs, at a load of 30 to 60 on 8 cores for
-runs 1 to 7 and of 6 to 10 for run 8, so the runtimes are upper bounds. A negative slack is a failing path, and such paths
-are fixed in the RTL, never by relaxing the clock.
+The full design was synthesized nine times with ``make synth``, the first
+two on 8 threads and the last seven on 4, 4, 6, 4, 4, 4 and 4 threads, and
+every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
+machine was running other jobs during these runs, at a load of 30 to 60 on 8
+cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
+upper bounds. A negative slack is a failing path, and such paths are fixed in
+the RTL, never by relaxing the clock.
 
 .. list-table:: Full design (``make synth``)
    :header-rows: 1
@@ -122,7 +123,8 @@ are fixed in the RTL, never by relaxing the clock.
      - Run 5
      - Run 6
      - Run 7
-     - Run 8 (release)
+     - Run 8
+     - Run 9 (release)
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -132,11 +134,13 @@ are fixed in the RTL, never by relaxing the clock.
      - +54.0
      - +154.1
      - +267.2
+     - +53.6
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
      - 0
      - -354.9 over 7 endpoints
+     - 0
      - 0
      - 0
      - 0
@@ -150,6 +154,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 0
      - +2
      - +17
+     - +13
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -159,6 +164,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 2,824,506
      - 2,842,840
      - 2,843,513
+     - 2,843,031
    * - Flops
      - 644,198
      - 644,589
@@ -168,7 +174,9 @@ are fixed in the RTL, never by relaxing the clock.
      - 646,465
      - 654,536
      - 654,408
+     - 654,408
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -186,6 +194,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 428,118.1
      - 431,736.6
      - 431,385.0
+     - 431,261.9
    * - Runtime (s)
      - 880
      - 588
@@ -195,6 +204,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 293
      - 316
      - 390
+     - 635
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -204,6 +214,7 @@ are fixed in the RTL, never by relaxing the clock.
      - 7,063
      - 7,511
      - 7,449
+     - 7,675
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -235,12 +246,12 @@ estimate of +2 ps is set by the path from the tag pipeline of the SISO lanes
 to the beta register of the iteration controller (``u_iter_ctl.siso_in_beta``).
 The reports of run 7 were not kept.
 
-Run 8 is the release design, on commit 0734ce1. It took the erasure column
-counts of the conditioner at a depth of 2 with 2-bit counters, and the lock
-module without the unreachable wait of a pending hunt. No other RTL changed
-after run 7. The table gives its worst path and the path that sets its layout
-estimate, as ``paths.rpt`` and ``estimate.rpt`` of the run show them. Cells
-counts the cells between the start and end registers.
+Run 8, on commit 0734ce1, took the erasure column counts of the conditioner
+at a depth of 2 with 2-bit counters, and the lock module without the
+unreachable wait of a pending hunt. No other RTL changed after run 7. The
+table gives its worst path and the path that sets its layout estimate, as
+``paths.rpt`` and ``estimate.rpt`` of the run show them. Cells counts the
+cells between the start and end registers.
 
 .. list-table:: Worst paths of run 8
    :header-rows: 1
@@ -275,6 +286,17 @@ termination monitor (``imt_iter_term``), where the group selects the restart
 and the check-matrix columns of all 1,024 cross-syndrome bits, then through
 their zero test and the slot issue, which loads alpha, beta and the clip bound.
 
+Run 9 is the release design, on commit f9686ea, whose RTL differs from
+that of run 8 only in the reset value of ERASE_LIMIT (99), which the
+registers and the conditioner read. Its worst path runs from the shadow flag
+of the lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block
+count (``frm_eob_cnt_q``) at +53.6 ps, the start point of run 7, and its
+layout estimate of +13 ps is set by the path from the slot counter of the
+iteration controller (``u_iter_ctl.slot_cnt``) to the input register of a
+SISO lane (``u_siso.g_lane[3].u_lane.lane_y_s1``). The framer's RTL is the
+same in runs 8 and 9, so the move of its worst path from +267.2 ps to
++53.6 ps comes from synthesis alone, as between runs 6 and 7.
+
 .. list-table:: Units alone
    :header-rows: 1
 
@@ -293,12 +315,12 @@ their zero test and the slot issue, which loads alpha, beta and the clip bound.
      - 10,780
      - 8,449.6
    * - imt_llr_cond
-     - 163.6
+     - 138.0
      - 0
-     - 249
-     - 25,952
+     - 226
+     - 25,932
      - 4,210
-     - 3,546.9
+     - 3,545.3
    * - imt_iter_ctl
      - 145.6
      - 0
@@ -342,21 +364,23 @@ their zero test and the slot issue, which loads alpha, beta and the clip bound.
      - 3,833
      - 2,692.9
    * - imt_regs
-     - 423.8
+     - 378.0
      - 0
-     - 414
-     - 4,443
-     - 1,110
-     - 712.4
+     - 406
+     - 4,453
+     - 1,117
+     - 715.0
 
-The rows of the framer and the conditioner are from the synthesis that
+The rows of the conditioner and the registers are from the synthesis that
+``make pnr PNR_UNITS="imt_regs imt_llr_cond"`` ran on commit 3ec6e12, with
+the RTL of run 9. The row of the framer is from the synthesis that
 ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"`` ran on commit 0734ce1,
-with the RTL of run 8. The framer alone has its worst path from the shadow
+with the same framer RTL. The framer alone has its worst path from the shadow
 flag of the lock module to its end-of-block count, through 34 cells, and the
 same path sets its estimate. The row of the SISO lane is from the synthesis
 that ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"`` ran on commit
-f47ad29, with the RTL of runs 7 and 8. The rows of ``imt_iter_ctl``,
-``imt_out`` and ``imt_regs`` are from before the FAIL_DIST field was added.
+f47ad29, with the RTL of runs 7 to 9. The rows of ``imt_iter_ctl`` and
+``imt_out`` are from before the FAIL_DIST field was added.
 The area of ``imt_blk_ibuf`` is nearly all its ten macros. The estimates of
 ``imt_blk_bank`` and ``imt_iter_ctl`` are set by paths from an input port to
 an output port or a register, which carry the port budget on both sides.
@@ -482,15 +506,15 @@ Results
      - 5,563
      - 0
      - 0
-     - 641.4
-     - 18.8
-     - 790.2
-     - 21.6
-     - 786.6
+     - 657.9
+     - 19.0
+     - 803.4
+     - 22.4
+     - 786.9
      - yes
      - passed
-     - 72
-     - 4
+     - 138
+     - 5
    * - ``imt_tx``
      - 20,801
      - 0
@@ -518,18 +542,18 @@ Results
      - 95
      - 44
    * - ``imt_llr_cond``
-     - 30,088
+     - 30,040
      - 0
      - 0
-     - 656.5
-     - 12.6
-     - 1,199.2
-     - 1.5
-     - 3,838.2
+     - 656.2
+     - 11.9
+     - 1,188.4
+     - 2.2
+     - 3,837.1
      - yes
      - passed
-     - 138
-     - 23
+     - 224
+     - 31
    * - ``imt_blk_bank``
      - 53,913
      - 0
@@ -599,8 +623,8 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - Wall time
    * - ``make pnr``
      - 42065f8
-     - The seven units other than ``imt_llr_cond``, ``imt_siso_lane`` and
-       ``imt_rx_framer``
+     - The six units other than ``imt_regs``, ``imt_llr_cond``,
+       ``imt_siso_lane`` and ``imt_rx_framer``
      - 32 min 28 s for all ten units
    * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
      - f47ad29
@@ -608,21 +632,27 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - 11 min 14 s
    * - ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"``
      - 0734ce1
-     - ``imt_llr_cond`` and ``imt_rx_framer``
+     - ``imt_rx_framer``
      - 7 min 55 s
+   * - ``make pnr PNR_UNITS="imt_regs imt_llr_cond"``
+     - 3ec6e12
+     - ``imt_regs`` and ``imt_llr_cond``
+     - 7 min 1 s
 
-All three calls passed, and the times include synthesis and the proofs. The
+All four calls passed, and the times include synthesis and the proofs. The
 first call laid out all ten units in one run, and every unit passed. The
 second call laid out the conditioner and the SISO lane again after the erasure
 column rule of the conditioner and the zero-reliability rule of the lane were
 added. The third laid out the conditioner and the framer again on the RTL of
-synthesis run 8, and its peak memory was 1.7 GB. The RTL of the other seven
-units is the same at all three commits, and that of the SISO lane at the last
-two, except for the erasure depth in the shared parameter file, which only the
-conditioner reads. The earlier layouts of one unit at a time
-(``make pnr PNR_UNITS=UNIT``) had given the same slacks, cells and areas as
-the first call. The machine was shared with other jobs, so the runtimes are
-upper bounds.
+synthesis run 8, and its peak memory was 1.7 GB. The fourth laid out the
+registers and the conditioner again after the reset value of ERASE_LIMIT
+became 99, on the release RTL of synthesis run 9, and its peak memory was
+0.8 GB. Between the commits of the calls, the RTL of a unit changed only
+where a later call laid it out again, except for the erasure depth in the
+shared parameter file, which only the conditioner reads. The earlier layouts
+of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same
+slacks, cells and areas as the first call. The machine was shared with other
+jobs, so the runtimes are upper bounds.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
@@ -820,12 +850,12 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 8 of ``make synth`` (section "Results"),
-2,843,513 cells of which 654,408 are flops, and 12 macros, on commit 0734ce1.
+The release netlist is that of run 9 of ``make synth`` (section "Results"),
+2,843,031 cells of which 654,408 are flops, and 12 macros, on commit f9686ea.
 The figures below were measured by ``make gate`` on it, with the same RTL, on
 a shared 8-core machine running other jobs, so the times are upper bounds.
-The whole target took 108 s of wall time. The netlists of runs 7, 6, 5 and 3
-passed the same three tests.
+The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
+3 passed the same three tests.
 
 .. list-table:: Gate-level tests (``make gate``, release netlist)
    :header-rows: 1
@@ -839,20 +869,20 @@ passed the same three tests.
    * - top_smoke
      - netlist
      - 1,411
-     - 51
-     - 3,985
+     - 53
+     - 4,002
      - passed
    * - xstart
      - netlist
      - 1,600
      - 52
-     - 4,078
+     - 4,022
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 4.2
-     - 351
+     - 3.4
+     - 453
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
