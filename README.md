@@ -140,14 +140,14 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea) | `make coverage` (1,522 s on 4 jobs of a shared machine; 681 s on 8 idle cores in the last measured CI run) |
 | Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
-| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 38 minutes (2,260 s for `.ci/run` on a clean clone with an empty HOME, 8 cores, coverage included); the half-hour aim is not met. That run failed only in its last step on reading the test plan's minimum cover-point counts, which was fixed after it and checked on its runs with `--report-only` | `make ci` |
+| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 39 minutes (2,331 s for `.ci/run` on a clean clone of 3670707 with an empty HOME, 8 cores, coverage included, every step passed); the half-hour aim is not met | `make ci` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI takes longer than its aim | `.ci/run` took 38 minutes on the release candidate, over the half-hour aim. Its coverage step took 681 s of that; the other steps were not timed one by one. |
+| CI takes longer than its aim | `.ci/run` took 39 minutes on the release, over the half-hour aim. Its coverage step took 803 s of that; the other steps were not timed one by one. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
