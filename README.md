@@ -138,7 +138,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
-| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea) | `make coverage` (1,522 s on 4 jobs of a shared machine; 681 s on 8 idle cores in the last measured CI run) |
+| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea) | `make coverage` (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
 | CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 39 minutes (2,331 s for `.ci/run` on a clean clone of 3670707 with an empty HOME, 8 cores, coverage included, every step passed); the half-hour aim is not met | `make ci` |
 
