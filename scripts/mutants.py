@@ -146,7 +146,7 @@ def patch_line(root, row):
     # Follow the line if edits above it moved it, but never guess among several copies of its text
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        places = old_text_places(root, row)
         if not places:
             return "LINE_GONE"
         if len(places) > 1:
