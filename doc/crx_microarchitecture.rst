@@ -106,6 +106,32 @@ Equalizer output symbol j of polarization X is
 ``sum over k of hxx[k] e_x[2j+8-k] + hxy[k] e_y[2j+8-k]``, and Y uses hyx and
 hyy, with e the extended word. The center tap is k = CRX_TAP_CENTER.
 
+Conventions
+-----------
+
+These conventions are shared by every unit and by the reference model.
+
+* Phases. The frequency unit derotates symbol j by ``exp(-i 2 pi phi_j/1024)``
+  with phi_j its 10-bit table phase. The phase search derotates a whole
+  word by ``exp(-i 2 pi u/128)``, u being the unwrapped 7-bit index; test
+  phase b (0..31) is the index ``b - 16``, so b = 16 is no rotation, and u
+  adds the quadrant in steps of 32. The pilot unit then rotates a word by
+  ``exp(-i pi q/2)``, q being its tracked quadrant correction (0..3). The
+  total phase of a symbol is the sum of the three.
+* Decisions. Each dimension decides -3L, -L, +L or +3L with L = CRX_LVL:
+  +3L at 2L or more, +L from 0 to below 2L, -L from -2L to below 0 and -3L
+  below -2L. The Gray label of a dimension is a sign bit (0 for positive)
+  and an amplitude bit (0 for the inner level).
+* Pilots. A pilot is (+-3L, +-3L). Pilot k of a polarization carries bits
+  b[2k] for I and b[2k+1] for Q of that polarization's sequence, 0 giving
+  +3L. The X sequence obeys b[n] = b[n-6] xor b[n-7] (x^7 + x^6 + 1) and the
+  Y sequence b[n] = b[n-3] xor b[n-7] (x^7 + x^3 + 1). The pilots of both
+  polarizations sit in the same symbol lane of every input word.
+* Gradient mode. The gradient of word w is a CMA gradient while the
+  acquisition state at the release of word w (after the events of word w-1)
+  is not LOCKED, and a decision-directed one when it is LOCKED and
+  pil_fb_dd of that equalizer output is set; otherwise the word gives none.
+
 Signals between units
 ---------------------
 
