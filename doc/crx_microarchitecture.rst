@@ -127,6 +127,10 @@ These conventions are shared by every unit and by the reference model.
   +3L. The X sequence obeys b[n] = b[n-6] xor b[n-7] (x^7 + x^6 + 1) and the
   Y sequence b[n] = b[n-3] xor b[n-7] (x^7 + x^3 + 1). The pilots of both
   polarizations sit in the same symbol lane of every input word.
+* Input level. The receiver is specified for 16QAM levels of 16 and 48 ADC
+  codes per dimension at its input (44.7 codes rms per polarization), so
+  the initialized taps (center tap CRX_TAP_ONE, FIR_SHIFT) place the symbols
+  on the grid of L and 3L.
 * Gradient mode. The gradient of word w is a CMA gradient while the
   acquisition state at the release of word w (after the events of word w-1)
   is not LOCKED, and a decision-directed one when it is LOCKED and
