@@ -1,0 +1,308 @@
+// Receiver testbench environment
+
+class imt_crx_env;
+  localparam int PRESET = 0;
+  localparam int DATAPATH = 1;
+
+  virtual imt_crx_if  vif;
+  virtual imt_crx_if  twin_vif;
+  imt_crx_model       model;
+  imt_crx_channel_cfg chan_cfg;
+  imt_crx_channel     ch;
+  imt_crx_apb_agent   apb;
+  imt_crx_driver      drv;
+  imt_crx_driver      twin_drv;
+  imt_crx_scoreboard  sb;
+  imt_crx_cov         cov;
+
+  int                 cycle;
+  int                 errors;
+  int                 messages;
+  int                 words_to_send;
+  int                 watchdog = 2000000;
+
+  // Reset pins and the two-flop view of each domain
+  bit                 pin_low[2];
+  bit                 sampled[2][3];
+  bit                 running[2];
+  int                 run_start[2];
+  int                 resets_in_traffic[2];
+  int                 first_cycle_accesses[2];
+
+  // Words per accepted input, for coverage
+  int                 accepted_words;
+  int                 dropped_in_reset;
+  int                 last_accept_cycle;
+  crx_write_kind_e    write_since_word;
+  bit                 lock_before;
+  crx_word_event_e    channel_event_of[int];
+
+  // Register writes placed before input words, by words presented
+  imt_crx_reg_write   writes_before[int][$];
+  int                 writes_posted;
+
+  // Quiet points
+  bit                 quiet;
+  int                 lock_checks;
+  int                 lock_mismatches;
+  int                 register_checks;
+  int                 register_mismatches;
+
+  // Twin receiver fed the same words with other gaps
+  bit [799:0]         main_llr[$];
+  bit [7:0]           main_erase[$];
+  int                 main_base;
+  int                 twin_outputs;
+  int                 twin_compared;
+  int                 twin_mismatches;
+
+  function new(virtual imt_crx_if vif, virtual imt_crx_if twin_vif, imt_crx_channel_cfg chan_cfg);
+    this.vif = vif;
+    this.twin_vif = twin_vif;
+    this.chan_cfg = chan_cfg;
+    model = new();
+    ch = new(chan_cfg);
+    apb = new(vif);
+    drv = new(vif);
+    if (twin_vif != null) twin_drv = new(twin_vif);
+    sb = new("scoreboard", model, ch);
+    cov = new();
+    pin_low[PRESET] = 1;
+    pin_low[DATAPATH] = 1;
+    sb.set_noise(chan_cfg.esn0_cdb / 100.0, chan_cfg.noise_on);
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (messages < 30) $error("%s", text);
+    messages++;
+  endfunction
+
+  task wait_cycles(int n);
+    repeat (n) @(vif.mon);
+  endtask
+
+  task wait_words(int n);
+    int target;
+    target = accepted_words + n;
+    while (accepted_words < target) @(vif.mon);
+  endtask
+
+  // Hold a reset pin low for a number of cycles
+  task reset_pulse(int domain, int length);
+    pin_low[domain] = 1;
+    repeat (length) @(vif.mon);
+    pin_low[domain] = 0;
+  endtask
+
+  function void place_write(imt_crx_reg_write wr);
+    writes_before[wr.word].push_back(wr);
+  endfunction
+
+  task run();
+    forever begin
+      @(vif.mon);
+      cycle++;
+      step();
+      @(negedge vif.clk);
+      drive();
+      if (cycle > watchdog) begin
+        fail($sformatf("watchdog: %0d cycles", cycle));
+        $finish;
+      end
+    end
+  endtask
+
+  // Make channel words as the drivers need them
+  function void supply();
+    imt_crx_word word;
+    while (drv.words.size() < 4 && ch.words_made < words_to_send) begin
+      word = new();
+      word.channel_word = ch.words_made;
+      ch.next_word(word.x, word.y);
+      mark_steps(ch.words_made - 3);
+      drv.words.push_back(word);
+      if (twin_drv != null) twin_drv.words.push_back(word);
+    end
+  endfunction
+
+  function void drive();
+    vif.presetn = !pin_low[PRESET];
+    vif.crx_rst_n = !pin_low[DATAPATH];
+    if (twin_vif != null) begin
+      twin_vif.presetn = vif.presetn;
+      twin_vif.crx_rst_n = vif.crx_rst_n;
+    end
+    supply();
+
+    // Post the writes placed before the next word
+    if (writes_before.exists(drv.presented) && writes_posted <= drv.presented) begin
+      imt_crx_reg_write placed[$];
+      placed = writes_before[drv.presented];
+      foreach (placed[i]) void'(apb.post(1, placed[i].address, placed[i].data));
+      writes_posted = drv.presented + 1;
+    end
+    apb.drive();
+    drv.drive();
+    if (twin_drv != null) twin_drv.drive();
+  endfunction
+
+  function void step();
+    imt_crx_apb_request r;
+    bit [1:0] pins;
+    bit entered_reset[2];
+
+    // Follow the reset synchronizers: a domain runs two cycles after its pin is sampled high
+    pins = {vif.mon.crx_rst_n, vif.mon.presetn};
+    for (int d = 0; d < 2; d++) begin
+      bit was_running;
+      was_running = running[d];
+      running[d] = sampled[d][1] === 1'b1;
+      sampled[d][1] = sampled[d][0];
+      sampled[d][0] = pins[d];
+      entered_reset[d] = was_running && !running[d];
+      if (!was_running && running[d]) run_start[d] = cycle;
+      if (entered_reset[d] && accepted_words > 0) begin
+        resets_in_traffic[d]++;
+        cov.hit(d == PRESET ? "reset_presetn_in_traffic" : "reset_crx_rst_n_in_traffic");
+      end
+    end
+    if (cycle < 3) return;
+
+    // Resets reach the model as the domain enters them
+    if (entered_reset[PRESET]) model.reset_registers();
+    if (entered_reset[DATAPATH]) begin
+      model.reset_datapath();
+      sb.datapath_reset();
+      main_llr.delete();
+      main_erase.delete();
+      main_base = 0;
+      twin_outputs = 0;
+    end
+    if (!running[PRESET] && vif.mon.pready === 1'b1) fail($sformatf("cycle %0d: pready high in register reset", cycle));
+
+    // Accepted input word first, then a write completing at the same edge
+    if (vif.mon.crx_in_valid === 1'b1) begin
+      if (running[DATAPATH]) begin
+        crx_word_event_e word_event;
+        sb.accepted(drv.on_bus, cycle);
+        word_event = channel_event_of.exists(drv.on_bus.channel_word) ? channel_event_of[drv.on_bus.channel_word] :
+            CRX_WORD_EV_NONE;
+        if (lock_before && !vif.mon.crx_lock) word_event = CRX_WORD_EV_LOCK_LOSS;
+        cov.sample_word(vif.mon.crx_lock, word_event, write_since_word);
+        lock_before = vif.mon.crx_lock;
+        write_since_word = CRX_WRITE_NONE;
+        accepted_words++;
+        last_accept_cycle = cycle;
+      end else dropped_in_reset++;
+    end
+
+    r = apb.observe(cycle);
+    if (r != null) begin
+      if (cycle == run_start[PRESET]) begin
+        first_cycle_accesses[PRESET]++;
+        cov.hit("access_first_cycle_after_presetn");
+      end
+      if (cycle == run_start[DATAPATH]) cov.hit("access_first_cycle_after_crx_rst_n");
+      if (r.write) begin
+        bit want_error;
+        want_error = model.write_is_error(r.address);
+        if (r.error != want_error)
+          fail($sformatf("cycle %0d: write of %03h got pslverr %0d, the model expects %0d", cycle, r.address, r.error,
+                         want_error));
+        model.write_register(r.address, r.data);
+        write_since_word = classify(r.address, r.data, r.error);
+      end else if (r.check_read) begin
+        bit [31:0] want;
+        want = model.read_register(r.address);
+        register_checks++;
+        if (r.read_data !== want || r.error) begin
+          register_mismatches++;
+          fail($sformatf("cycle %0d: read of %03h gave %08h (pslverr %0d), the model expects %08h", cycle, r.address,
+                         r.read_data, r.error, want));
+        end
+      end
+      if (!r.write && r.address == CRX_REG_STATUS)
+        cov.sample_mode(chan_cfg.esn0_cdb / 100.0, chan_cfg.noise_on, r.read_data[1:0]);
+    end
+
+    // Output words
+    if (vif.mon.crx_out_valid === 1'b1) begin
+      if (!running[DATAPATH]) fail($sformatf("cycle %0d: output word during datapath reset", cycle));
+      else begin
+        sb.output_word(vif.mon.crx_out_llr, vif.mon.crx_out_erase, vif.mon.crx_lock, cycle);
+        if (twin_vif != null) begin
+          main_llr.push_back(vif.mon.crx_out_llr);
+          main_erase.push_back(vif.mon.crx_out_erase);
+        end
+      end
+    end
+    if (twin_vif != null) twin_step();
+
+    // Quiet point: no input for longer than the latency and every released word seen
+    if (cycle - last_accept_cycle > (sb.latency > 0 ? sb.latency : 200) + 4 && model.outputs_ready() == 0 &&
+        running[DATAPATH] && accepted_words > 0) begin
+      if (!quiet) begin
+        lock_checks++;
+        if (vif.mon.crx_lock !== model.locked()) begin
+          lock_mismatches++;
+          fail($sformatf("cycle %0d: crx_lock %0b at a quiet point, the model expects %0b", cycle, vif.mon.crx_lock,
+                         model.locked()));
+        end
+      end
+      quiet = 1;
+    end else quiet = 0;
+  endfunction
+
+  // The twin's output word o must equal the main receiver's word o
+  function void twin_step();
+    if (twin_vif.mon.crx_out_valid !== 1'b1) return;
+    if (twin_outputs - main_base >= main_llr.size()) begin
+      fail($sformatf("cycle %0d: twin output word %0d before the main receiver's", cycle, twin_outputs));
+      twin_outputs++;
+      return;
+    end
+    twin_compared++;
+    if (twin_vif.mon.crx_out_llr != main_llr[twin_outputs-main_base] ||
+        twin_vif.mon.crx_out_erase != main_erase[twin_outputs-main_base]) begin
+      twin_mismatches++;
+      fail($sformatf("cycle %0d: output word %0d differs between the gap-free and the gapped input", cycle,
+                     twin_outputs));
+    end
+    twin_outputs++;
+    while (twin_outputs - main_base > 64) begin
+      void'(main_llr.pop_front());
+      void'(main_erase.pop_front());
+      main_base++;
+    end
+  endfunction
+
+  function crx_write_kind_e classify(bit [11:0] address, bit [31:0] data, bit error);
+    if (error) return CRX_WRITE_ERROR;
+    if (address == CRX_REG_CMD) return CRX_WRITE_COMMAND;
+    if (address >= CRX_REG_TAP_STAGE_BASE) return CRX_WRITE_TAP;
+    return CRX_WRITE_SETTING;
+  endfunction
+
+  // Note the coverage class of every channel event by its word
+  function void add_event(imt_crx_channel_event ev);
+    crx_word_event_e kind;
+    ch.add_event(ev);
+    case (ev.kind)
+      CRX_EV_PHASE_JUMP:
+      kind = (ev.angle_mdeg % 90000 != 0 && ev.sample == 0) ? CRX_WORD_EV_FORCED_SLIP : CRX_WORD_EV_PHASE_JUMP;
+      CRX_EV_SAMPLE_DROP, CRX_EV_SAMPLE_REPEAT: kind = CRX_WORD_EV_SAMPLE_SLIP;
+      CRX_EV_LOS: kind = CRX_WORD_EV_LOS;
+      default: kind = CRX_WORD_EV_SATURATION;
+    endcase
+    channel_event_of[ev.word] = kind;
+  endfunction
+
+  // Mark the symbols of the quarter-turn steps of a word once the words after it exist
+  function void mark_steps(int word);
+    foreach (ch.events[i])
+      if (ch.events[i].kind == CRX_EV_PHASE_JUMP && ch.events[i].angle_mdeg % 90000 == 0 &&
+          ch.events[i].angle_mdeg != 0 && ch.events[i].word == word)
+        sb.mark_step(ch.events[i]);
+  endfunction
+endclass

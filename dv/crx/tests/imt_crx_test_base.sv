@@ -1,0 +1,219 @@
+// Receiver top-level test base
+
+class imt_crx_test;
+  string              name;
+  virtual imt_crx_if  vif;
+  virtual imt_crx_if  twin_vif;
+  imt_crx_channel_cfg chan;
+  imt_crx_env         env;
+
+  // Run settings that tests change in configure()
+  int                 words = 1500;
+  int                 cma_words = 256;
+  int                 gap_percent;
+  int                 gap_max = 4;
+  int                 twin_gap_percent = 20;
+  bit                 expect_lock = 1;
+  int                 status_every = 64;
+  int                 latency_required = -1;
+  int                 min_twin_words = 100;
+  real                ber_bound_db = -1.0;
+  int                 required_slips = -1;
+  bit                 stop_polling;
+  int                 start_cycle;
+  longint             start_time;
+
+  // Checks a test needs beyond the common ones, as names that must be counted
+  string              required[$];
+  int                 passed_checks[string];
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    this.name = name;
+    this.vif = vif;
+    this.twin_vif = twin_vif;
+    chan = new();
+  endfunction
+
+  function void require_check(string check);
+    required.push_back(check);
+  endfunction
+
+  function void check_ran(string check);
+    if (passed_checks.exists(check)) passed_checks[check]++;
+    else passed_checks[check] = 1;
+  endfunction
+
+  // Draw the channel with the test's constraints
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+  endfunction
+
+  // Events and writes placed before the run
+  virtual function void place();
+  endfunction
+
+  // Work in parallel with the traffic
+  virtual task traffic();
+  endtask
+
+  // Test-specific checks after the run
+  virtual function void finish();
+  endfunction
+
+  task run();
+    int plus;
+    if ($value$plusargs("words=%d", plus)) words = plus;
+    configure();
+    if ($value$plusargs("words=%d", plus)) words = plus;
+    $display("test %s: %0d words, %s", name, words, chan.describe());
+    env = new(vif, twin_vif, chan);
+    env.sb.latency_required = latency_required;
+    env.words_to_send = words;
+    env.drv.gap_percent = gap_percent;
+    env.drv.gap_max = gap_max;
+    if (env.twin_drv != null) begin
+      env.twin_drv.gap_percent = twin_gap_percent;
+      env.twin_drv.gap_max = gap_max;
+    end
+    env.ch.configure();
+    place();
+
+    fork
+      env.run();
+    join_none
+
+    // Both resets from the start, then the settings for a short acquisition before the first word
+    env.pin_low[0] = 1;
+    env.pin_low[1] = 1;
+    env.wait_cycles(6);
+    env.pin_low[0] = 0;
+    env.pin_low[1] = 0;
+    env.wait_cycles(4);
+    if (cma_words != CRX_CMA_WORDS_DEFAULT)
+      env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(cma_words)});
+    start_cycle = env.cycle;
+    start_time = $time;
+    env.drv.enabled = 1;
+    if (env.twin_drv != null) env.twin_drv.enabled = 1;
+
+    fork
+      traffic();
+      poll_status();
+    join_none
+    while (env.ch.words_made < words || env.drv.words.size() > 0) env.wait_cycles(16);
+    stop_polling = 1;
+    drain();
+    final_registers();
+    env.sb.finish();
+    finish();
+    verdict();
+    $finish;
+  endtask
+
+  // Read the acquisition state now and then, unchecked, for the mode coverage
+  task poll_status();
+    int next;
+    next = status_every;
+    while (!stop_polling) begin
+      env.wait_cycles(8);
+      if (env.accepted_words >= next) begin
+        void'(env.apb.post(0, CRX_REG_STATUS, 0));
+        next += status_every;
+      end
+    end
+  endtask
+
+  // Let every released word leave and reach a quiet point
+  task drain();
+    int target;
+    target = env.cycle + 400;
+    while (env.cycle < target || !env.quiet || !env.apb.idle()) env.wait_cycles(1);
+  endtask
+
+  // Counters, status and settings against the model at the final quiet point
+  task final_registers();
+    bit [31:0] value;
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_SNAP);
+    env.wait_cycles(2);
+    for (int n = 0; n < CRX_COUNTERS; n++) env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+    env.apb.read(CRX_REG_STATUS, value, 1);
+    env.apb.read(CRX_REG_PILOT_STATUS, value, 1);
+    env.apb.read(CRX_REG_FREQ, value, 1);
+    env.apb.read(CRX_REG_NOISE, value, 1);
+    env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
+    env.apb.read(CRX_REG_ACQ_WORDS, value, 1);
+    env.apb.read(CRX_REG_PILOT, value, 1);
+  endtask
+
+  // Slip counter as the model sees it at the end
+  function int model_slips();
+    return env.model.read_register(CRX_REG_CNT_BASE + 12'(4 * CRX_CNT_SLIPS));
+  endfunction
+
+  function void verdict();
+    int failures;
+    real seconds;
+    int words_out;
+    failures = env.errors + env.sb.errors;
+    seconds = ($time - start_time) / 1.0e9;
+    words_out = env.sb.words_compared;
+    env.sb.report();
+    $display("%s: %0d input words accepted, %0d dropped in reset, %0d lock checks, %0d register checks", name,
+             env.accepted_words, env.dropped_in_reset, env.lock_checks, env.register_checks);
+    if (env.twin_vif != null)
+      $display("%s: %0d twin words compared, %0d differ, %0d gaps", name, env.twin_compared, env.twin_mismatches,
+               env.twin_drv.gaps_made);
+    env.cov.report();
+
+    // Every common check must have run
+    if (env.sb.words_compared < words / 2) begin
+      failures++;
+      $error("%s: only %0d output words compared with the model", name, env.sb.words_compared);
+    end
+    if (env.lock_checks == 0) begin
+      failures++;
+      $error("%s: no quiet-point lock check ran", name);
+    end
+    if (env.register_checks < CRX_COUNTERS) begin
+      failures++;
+      $error("%s: the counters were not all checked", name);
+    end
+    if (expect_lock && (env.sb.words_locked == 0 || env.sb.regions_checked == 0 || env.sb.ber_bits == 0)) begin
+      failures++;
+      $error("%s: the receiver never released aligned locked words, so the transmitted-symbol checks did not run",
+             name);
+    end
+    if (env.twin_vif != null && env.twin_compared < min_twin_words) begin
+      failures++;
+      $error("%s: only %0d words compared between the two inputs", name, env.twin_compared);
+    end
+    if (ber_bound_db >= 0.0 && env.sb.ber_bits > 0) begin
+      real bound;
+      bound = imt_crx_theory::ber_16qam(chan.esn0_cdb / 100.0 - ber_bound_db);
+      if (env.sb.ber() > bound) begin
+        failures++;
+        $error("%s: pre-FEC BER %0.3e above theory %0.1f dB lower (%0.3e)", name, env.sb.ber(), ber_bound_db, bound);
+      end
+    end
+    if (required_slips >= 0 && model_slips() != required_slips) begin
+      failures++;
+      $error("%s: the model counts %0d confirmed slips, the scenario makes %0d", name, model_slips(), required_slips);
+    end
+    foreach (required[i])
+      if (!passed_checks.exists(required[i])) begin
+        failures++;
+        $error("%s: check %s did not run", name, required[i]);
+      end
+    $display("%s: %0d output words in %0.1f us of simulated time", name, words_out, seconds * 1.0e6);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d)", failures);
+  endfunction
+endclass

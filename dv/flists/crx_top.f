@@ -1,0 +1,13 @@
++incdir+rtl/include
++incdir+dv/crx/model
++incdir+dv/crx/tb
++incdir+dv/crx/tests
++define+CRX_TOP_LATENCY=40
+-f rtl/imt_crx_top.f
+dv/checkers/imt_chk_pkg.sv
+dv/crx/checkers/imt_crx_top_checker.sv
+dv/crx/model/imt_crx_model_pkg.sv
+dv/crx/tb/imt_crx_chan_pkg.sv
+dv/crx/tb/imt_crx_if.sv
+dv/crx/tb/imt_crx_tb_pkg.sv
+dv/crx/tb/tb_crx_top.sv
