@@ -1,0 +1,183 @@
+// Phase search window, decision, unwrap and outlier flag of one polarization
+
+module imt_crx_bps_decide (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  7:0] cfg_bps_limit,
+    input  wire         valid_s4,
+    input  wire [447:0] word_sum_s4,
+    input  wire         release_s4,
+    input  wire         valid_s5,
+    input  wire         valid_s6,
+    input  wire         valid_s7,
+    input  wire         interval_start_s7,
+    output wire [  6:0] u_s7,
+    output reg          outlier_s8
+);
+
+  `include "imt_crx_params.vh"
+  `include "imt_crx_bps.vh"
+
+  localparam integer PHASES = CRX_BPS_PHASES;
+  localparam integer B_W = CRX_BPS_B_W;
+  localparam integer IDX_W = CRX_BPS_IDX_W;
+  localparam integer WORD_W = CRX_BPS_WORD_W;
+  localparam integer WIN_W = CRX_BPS_WIN_W;
+  localparam integer CAND = 8;
+  localparam integer SUMS_W = PHASES * WORD_W;
+  localparam integer MEAN_W = CRX_BPS_MEAN_W;
+  localparam integer LIMIT_W = CRX_BPS_LIMIT_W;
+  localparam integer PROD_W = LIMIT_W + MEAN_W;
+  localparam integer SCALE = CRX_BPS_LIMIT_FRAC + CRX_BPS_MEAN_SHIFT;
+  localparam [IDX_W-1:0] HALF_QUARTER = CRX_BPS_STEP_MAX[IDX_W-1:0];
+
+  reg     [    SUMS_W-1:0] bps_sum_prev_q;
+  reg     [    SUMS_W-1:0] bps_sum_hold_q;
+  reg                      bps_held_q;
+  reg     [CAND*WIN_W-1:0] bps_cand_sum_s5;
+  reg     [  CAND*B_W-1:0] bps_cand_idx_s5;
+  reg     [    SUMS_W-1:0] bps_sum_s5;
+  reg     [       B_W-1:0] bps_best_s6;
+  reg     [    SUMS_W-1:0] bps_sum_s6;
+  reg     [     IDX_W-1:0] bps_u_q;
+  reg     [    WORD_W-1:0] bps_min_s7;
+  reg     [           1:0] bps_words_q;
+  reg     [   LIMIT_W-1:0] bps_limit_q;
+  reg     [    MEAN_W-1:0] bps_mean_q;
+  reg     [    MEAN_W-1:0] bps_mean_prev_q;
+  wire    [   LIMIT_W-1:0] bps_limit;
+  wire    [    PROD_W-1:0] bps_bound;
+  wire    [    PROD_W-1:0] bps_scaled_min;
+  wire                     bps_outlier;
+  wire    [    WORD_W-1:0] bps_clipped;
+  wire    [    MEAN_W-1:0] bps_mean_next;
+  wire    [       B_W-1:0] bps_step;
+  wire    [     IDX_W-1:0] bps_u_next;
+
+  integer                  phase;
+  integer                  level;
+
+  // Hold the sums of the two previous words
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bps_held_q <= 1'b0;
+    end else if (valid_s4) begin
+      bps_held_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s4) begin
+      bps_sum_prev_q <= bps_held_q ? bps_sum_hold_q : {SUMS_W{1'b0}};
+      bps_sum_hold_q <= word_sum_s4;
+    end
+  end
+
+  // Window sums and the first two levels of the minimum, the lower index winning ties
+  always @(posedge clk) begin
+    if (release_s4) begin
+      bps_sum_s5 <= bps_sum_hold_q;
+      for (phase = 0; phase < CAND; phase = phase + 1) begin : first_levels
+        reg [WIN_W-1:0] window[0:3];
+        reg [WIN_W-1:0] best_sum, other_sum;
+        reg [B_W-1:0] best_idx, other_idx;
+        for (level = 0; level < 4; level = level + 1) begin
+          window[level] = {{(WIN_W - WORD_W) {1'b0}}, bps_sum_prev_q[(4*phase+level)*WORD_W+:WORD_W]}
+              + {{(WIN_W - WORD_W) {1'b0}}, bps_sum_hold_q[(4*phase+level)*WORD_W+:WORD_W]}
+              + {{(WIN_W - WORD_W) {1'b0}}, word_sum_s4[(4*phase+level)*WORD_W+:WORD_W]};
+        end
+        best_sum = window[0];
+        best_idx = 4 * phase[B_W-1:0];
+        if (window[1] < best_sum) begin
+          best_sum = window[1];
+          best_idx = 4 * phase[B_W-1:0] + 1;
+        end
+        other_sum = window[2];
+        other_idx = 4 * phase[B_W-1:0] + 2;
+        if (window[3] < other_sum) begin
+          other_sum = window[3];
+          other_idx = 4 * phase[B_W-1:0] + 3;
+        end
+        if (other_sum < best_sum) begin
+          best_sum = other_sum;
+          best_idx = other_idx;
+        end
+        bps_cand_sum_s5[phase*WIN_W+:WIN_W] <= best_sum;
+        bps_cand_idx_s5[phase*B_W+:B_W] <= best_idx;
+      end
+    end
+  end
+
+  // Last three levels of the minimum
+  always @(posedge clk) begin
+    if (valid_s5) begin : last_levels
+      reg [WIN_W-1:0] sums[0:CAND-1];
+      reg [B_W-1:0] idxs[0:CAND-1];
+      integer width;
+      for (phase = 0; phase < CAND; phase = phase + 1) begin
+        sums[phase] = bps_cand_sum_s5[phase*WIN_W+:WIN_W];
+        idxs[phase] = bps_cand_idx_s5[phase*B_W+:B_W];
+      end
+      for (width = CAND / 2; width >= 1; width = width / 2) begin
+        for (phase = 0; phase < width; phase = phase + 1) begin
+          if (sums[2*phase+1] < sums[2*phase]) begin
+            sums[phase] = sums[2*phase+1];
+            idxs[phase] = idxs[2*phase+1];
+          end else begin
+            sums[phase] = sums[2*phase];
+            idxs[phase] = idxs[2*phase];
+          end
+        end
+      end
+      bps_best_s6 <= idxs[0];
+      bps_sum_s6  <= bps_sum_s5;
+    end
+  end
+
+  // Unwrap: the step from the previous index lies in -16..15
+  assign bps_step   = bps_best_s6 - bps_u_q[B_W-1:0];
+  assign bps_u_next = bps_u_q + {{(IDX_W - B_W) {1'b0}}, bps_step} - HALF_QUARTER;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bps_u_q <= {IDX_W{1'b0}};
+    end else if (valid_s6) begin
+      bps_u_q <= bps_u_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s6) begin
+      bps_min_s7 <= bps_sum_s6[bps_best_s6*WORD_W+:WORD_W];
+    end
+  end
+
+  assign u_s7 = bps_u_q;
+
+  // Outlier flag against the mean after the word before the previous one
+  assign bps_limit = interval_start_s7 ? cfg_bps_limit : bps_limit_q;
+  assign bps_bound = bps_limit * bps_mean_prev_q;
+  assign bps_scaled_min = {{(PROD_W - WORD_W - SCALE) {1'b0}}, bps_min_s7, {SCALE{1'b0}}};
+  assign bps_outlier = bps_words_q[1] && bps_scaled_min > bps_bound;
+  assign bps_clipped = bps_outlier ? bps_bound[SCALE+WORD_W-1:SCALE] : bps_min_s7;
+  assign bps_mean_next = bps_words_q == 2'd0
+      ? {bps_min_s7, {CRX_BPS_MEAN_SHIFT{1'b0}}}
+      : bps_mean_q - (bps_mean_q >> CRX_BPS_MEAN_SHIFT) + {{(MEAN_W - WORD_W) {1'b0}}, bps_clipped};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bps_words_q     <= 2'd0;
+      bps_limit_q     <= {LIMIT_W{1'b0}};
+      bps_mean_q      <= {MEAN_W{1'b0}};
+      bps_mean_prev_q <= {MEAN_W{1'b0}};
+      outlier_s8      <= 1'b0;
+    end else if (valid_s7) begin
+      if (!bps_words_q[1]) bps_words_q <= bps_words_q + 2'd1;
+      bps_limit_q     <= bps_limit;
+      bps_mean_q      <= bps_mean_next;
+      bps_mean_prev_q <= bps_mean_q;
+      outlier_s8      <= bps_outlier;
+    end
+  end
+
+endmodule

@@ -1,0 +1,124 @@
+// Phase search derotation of one polarization
+
+module imt_crx_bps_derot (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         valid_s7,
+    input  wire [  6:0] u_s7,
+    input  wire [419:0] sym_s7,
+    output reg  [419:0] sym_s10
+);
+
+  `include "imt_crx_params.vh"
+  `include "imt_crx_nco.vh"
+  `include "imt_crx_phase_tables.vh"
+
+  localparam integer SYMS = CRX_SYMS;
+  localparam integer SYM_W = CRX_SYM_W;
+  localparam integer CSYM_W = CRX_CSYM_W;
+  localparam integer TRIG_W = CRX_TRIG_W;
+  localparam integer PROD_W = CRX_ROT_PROD_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer SHIFT = CRX_SIN_SHIFT;
+  localparam integer ROUNDED_W = SUM_W - SHIFT;
+  localparam integer FINE_STEP = 8;
+  localparam integer QUARTER = 256;
+  localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
+
+  // Round half away from zero, then saturate symmetrically
+  function [SYM_W-1:0] round_sat;
+    input signed [SUM_W-1:0] value;
+    // The bits below the rounding point are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [SUM_W-1:0] biased;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [ROUNDED_W-1:0] rounded;
+    begin
+      biased  = value + ROUND_HALF - {{(SUM_W - 1) {1'b0}}, value[SUM_W-1]};
+      rounded = biased[SUM_W-1:SHIFT];
+      if (rounded > SYM_MAX) round_sat = SYM_MAX[SYM_W-1:0];
+      else if (rounded < -SYM_MAX) round_sat = -SYM_MAX[SYM_W-1:0];
+      else round_sat = rounded[SYM_W-1:0];
+    end
+  endfunction
+
+  reg                         valid_s8;
+  reg                         valid_s9;
+  reg     [              3:0] bps_quarter_sel_s8;
+  reg     [              3:0] bps_quarter_sel_s9;
+  reg     [       TRIG_W-1:0] bps_cos_s8;
+  reg     [       TRIG_W-1:0] bps_sin_s8;
+  reg     [  SYMS*CSYM_W-1:0] bps_sym_s8;
+  reg     [SYMS*4*PROD_W-1:0] bps_prod_s9;
+  wire    [              4:0] bps_fine;
+  wire    [              8:0] bps_sin_index;
+  wire    [              8:0] bps_cos_index;
+
+  integer                     sym;
+
+  assign bps_fine = u_s7[4:0];
+  assign bps_sin_index = FINE_STEP[8:0] * {4'd0, bps_fine};
+  assign bps_cos_index = QUARTER[8:0] - bps_sin_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+      valid_s9 <= valid_s8;
+    end
+  end
+
+  // Fine table and quarter select
+  always @(posedge clk) begin
+    if (valid_s7) begin
+      bps_cos_s8         <= {1'b0, CRX_SIN_TABLE[bps_cos_index*CRX_SIN_W+:CRX_SIN_W]};
+      bps_sin_s8         <= {1'b0, CRX_SIN_TABLE[bps_sin_index*CRX_SIN_W+:CRX_SIN_W]};
+      bps_quarter_sel_s8 <= 4'b0001 << u_s7[6:5];
+      bps_sym_s8         <= sym_s7;
+    end
+  end
+
+  // Multiply
+  always @(posedge clk) begin
+    if (valid_s8) begin
+      bps_quarter_sel_s9 <= bps_quarter_sel_s8;
+      for (sym = 0; sym < SYMS; sym = sym + 1) begin : product
+        reg signed [SYM_W-1:0] part_re, part_im;
+        part_re = bps_sym_s8[sym*CSYM_W+:SYM_W];
+        part_im = bps_sym_s8[sym*CSYM_W+SYM_W+:SYM_W];
+        bps_prod_s9[(4*sym+0)*PROD_W+:PROD_W] <= part_re * $signed(bps_cos_s8);
+        bps_prod_s9[(4*sym+1)*PROD_W+:PROD_W] <= part_im * $signed(bps_sin_s8);
+        bps_prod_s9[(4*sym+2)*PROD_W+:PROD_W] <= part_im * $signed(bps_cos_s8);
+        bps_prod_s9[(4*sym+3)*PROD_W+:PROD_W] <= part_re * $signed(bps_sin_s8);
+      end
+    end
+  end
+
+  // Round, saturate, then turn by the quarter with swap and negate
+  always @(posedge clk) begin
+    if (valid_s9) begin
+      for (sym = 0; sym < SYMS; sym = sym + 1) begin : quarter
+        reg signed [SUM_W-1:0] sum_re, sum_im;
+        reg [SYM_W-1:0] fine_re, fine_im;
+        sum_re = $signed(bps_prod_s9[(4*sym+0)*PROD_W+:PROD_W]) +
+            $signed(bps_prod_s9[(4*sym+1)*PROD_W+:PROD_W]);
+        sum_im = $signed(bps_prod_s9[(4*sym+2)*PROD_W+:PROD_W]) -
+            $signed(bps_prod_s9[(4*sym+3)*PROD_W+:PROD_W]);
+        fine_re = round_sat(sum_re);
+        fine_im = round_sat(sum_im);
+        sym_s10[sym*CSYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s9[0]}} & fine_re)
+            | ({SYM_W{bps_quarter_sel_s9[1]}} & fine_im)
+            | ({SYM_W{bps_quarter_sel_s9[2]}} & -fine_re)
+            | ({SYM_W{bps_quarter_sel_s9[3]}} & -fine_im);
+        sym_s10[sym*CSYM_W+SYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s9[0]}} & fine_im)
+            | ({SYM_W{bps_quarter_sel_s9[1]}} & -fine_re)
+            | ({SYM_W{bps_quarter_sel_s9[2]}} & -fine_im)
+            | ({SYM_W{bps_quarter_sel_s9[3]}} & fine_re);
+      end
+    end
+  end
+
+endmodule

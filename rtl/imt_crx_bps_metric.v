@@ -1,0 +1,139 @@
+// Phase search metric of one polarization
+
+module imt_crx_bps_metric (
+    input  wire         clk,
+    input  wire         valid_s1,
+    input  wire [377:0] reduced_s1,
+    input  wire         valid_s2,
+    input  wire         valid_s3,
+    output reg  [447:0] word_sum_s4
+);
+
+  `include "imt_crx_params.vh"
+  `include "imt_crx_bps.vh"
+  `include "imt_crx_phase_tables.vh"
+
+  localparam integer SYMS = CRX_SYMS;
+  localparam integer PHASES = CRX_BPS_PHASES;
+  localparam integer IN_W = CRX_BPS_IN_W;
+  localparam integer ROT_W = CRX_BPS_ROT_W;
+  localparam integer PROD_W = IN_W + ROT_W + 1;
+  localparam integer ROUNDED_W = PROD_W - CRX_BPS_ROT_SHIFT;
+  localparam integer V_W = CRX_BPS_V_W;
+  localparam integer DIST_W = CRX_BPS_DIST_W;
+  localparam integer METRIC_W = CRX_BPS_METRIC_W;
+  localparam integer PART_W = CRX_BPS_PART_W;
+  localparam integer WORD_W = CRX_BPS_WORD_W;
+  localparam integer GROUPS = 3;
+  localparam integer GROUP_SYMS = 7;
+  localparam integer SQ_W = 2 * DIST_W;
+  localparam signed [PROD_W-1:0] ROUND_HALF = 1 << (CRX_BPS_ROT_SHIFT - 1);
+  localparam integer OUTER_EDGE_INT = 2 * CRX_BPS_LVL;
+  localparam integer OUTER_LVL_INT = 3 * CRX_BPS_LVL;
+  localparam signed [V_W-1:0] OUTER_EDGE = OUTER_EDGE_INT[V_W-1:0];
+  localparam signed [V_W-1:0] INNER_LVL = CRX_BPS_LVL[V_W-1:0];
+  localparam signed [V_W-1:0] OUTER_LVL = OUTER_LVL_INT[V_W-1:0];
+  localparam [DIST_W-1:0] DIST_MAX = CRX_BPS_DIST_MAX[DIST_W-1:0];
+  localparam [SQ_W:0] CAP = CRX_BPS_CAP[SQ_W:0];
+
+  // Rotate one part by a test phase and round to half steps
+  function signed [V_W-1:0] rotate;
+    input signed [IN_W-1:0] first;
+    input signed [IN_W-1:0] second;
+    input signed [ROT_W:0] first_coef;
+    input signed [ROT_W:0] second_coef;
+    reg signed [PROD_W-1:0] sum;
+    // The bits below the rounding point are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [PROD_W-1:0] biased;
+    reg signed [ROUNDED_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      sum = first * first_coef + second * second_coef;
+      biased = sum + ROUND_HALF - {{(PROD_W - 1) {1'b0}}, sum[PROD_W-1]};
+      rounded = biased[PROD_W-1:CRX_BPS_ROT_SHIFT];
+      rotate = rounded[V_W-1:0];
+    end
+  endfunction
+
+  // Distance of one part to its nearest level, clamped where it can only reach the cap
+  function [DIST_W-1:0] distance;
+    input signed [V_W-1:0] value;
+    reg signed [V_W-1:0] offset;
+    reg [V_W-1:0] magnitude;
+    begin
+      if (value >= OUTER_EDGE) offset = value - OUTER_LVL;
+      else if (value >= 0) offset = value - INNER_LVL;
+      else if (value >= -OUTER_EDGE) offset = value + INNER_LVL;
+      else offset = value + OUTER_LVL;
+      magnitude = offset[V_W-1] ? -offset : offset;
+      distance = magnitude > {{(V_W - DIST_W) {1'b0}}, DIST_MAX} ? DIST_MAX : magnitude[DIST_W-1:0];
+    end
+  endfunction
+
+  reg [PHASES*SYMS*2*DIST_W-1:0] bps_dist_s2;
+  reg [PHASES*GROUPS*PART_W-1:0] bps_part_s3;
+
+  integer phase;
+  integer sym;
+  integer group;
+
+  // Distances for every symbol and test phase
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      for (phase = 0; phase < PHASES; phase = phase + 1) begin : rotation
+        reg signed [ROT_W:0] cosine, sine;
+        reg signed [IN_W-1:0] part_re, part_im;
+        reg signed [V_W-1:0] rotated_re, rotated_im;
+        cosine = {1'b0, CRX_BPS_COS_TABLE[phase*ROT_W+:ROT_W]};
+        sine   = {CRX_BPS_SIN_TABLE[phase*ROT_W+ROT_W-1], CRX_BPS_SIN_TABLE[phase*ROT_W+:ROT_W]};
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin
+          part_re = reduced_s1[sym*2*IN_W+:IN_W];
+          part_im = reduced_s1[sym*2*IN_W+IN_W+:IN_W];
+          rotated_re = rotate(part_re, part_im, cosine, sine);
+          rotated_im = rotate(part_im, -part_re, cosine, sine);
+          bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+:DIST_W] <= distance(rotated_re);
+          bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+DIST_W+:DIST_W] <= distance(rotated_im);
+        end
+      end
+    end
+  end
+
+  // Capped squared distances, summed in groups of seven symbols
+  always @(posedge clk) begin
+    if (valid_s2) begin
+      for (phase = 0; phase < PHASES; phase = phase + 1) begin
+        for (group = 0; group < GROUPS; group = group + 1) begin : square
+          reg [DIST_W-1:0] dist_re, dist_im;
+          reg [SQ_W:0] metric;
+          reg [PART_W-1:0] sum;
+          sum = {PART_W{1'b0}};
+          for (sym = group * GROUP_SYMS; sym < (group + 1) * GROUP_SYMS; sym = sym + 1) begin
+            dist_re = bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+:DIST_W];
+            dist_im = bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+DIST_W+:DIST_W];
+            metric = {{(DIST_W + 1) {1'b0}}, dist_re} * {{(DIST_W + 1) {1'b0}}, dist_re}
+                + {{(DIST_W + 1) {1'b0}}, dist_im} * {{(DIST_W + 1) {1'b0}}, dist_im};
+            if (metric > CAP) metric = CAP;
+            sum = sum + {{(PART_W - METRIC_W) {1'b0}}, metric[METRIC_W-1:0]};
+          end
+          bps_part_s3[(phase*GROUPS+group)*PART_W+:PART_W] <= sum;
+        end
+      end
+    end
+  end
+
+  // Word sums
+  always @(posedge clk) begin
+    if (valid_s3) begin
+      for (phase = 0; phase < PHASES; phase = phase + 1) begin : word
+        reg [WORD_W-1:0] sum;
+        sum = {WORD_W{1'b0}};
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          sum = sum + {{(WORD_W - PART_W) {1'b0}}, bps_part_s3[(phase*GROUPS+group)*PART_W+:PART_W]};
+        end
+        word_sum_s4[phase*WORD_W+:WORD_W] <= sum;
+      end
+    end
+  end
+
+endmodule
