@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/imt_crx_bps_metric.v
+rtl/imt_crx_bps_decide.v
+rtl/imt_crx_bps_derot.v
+rtl/imt_crx_bps.v
+dv/checkers/imt_chk_pkg.sv
+dv/crx/units/bps/tb_crx_bps.sv
