@@ -1,0 +1,348 @@
+Pilot unit
+==========
+
+The pilot unit (``imt_crx_pilot``) takes the words of the phase search and
+gives the demapper words whose two polarizations are aligned to one pilot
+lane, put in the transmitted order and turned into the transmitted quadrant,
+with an erase flag on every lane that it cannot vouch for. It finds the
+pilot lane of each equalizer output, locks a PRBS checker on each output,
+tracks the quadrant of each output from its pilots and confirms or rejects
+quadrant slips. The quadrant is tracked here alone, and the phase search
+never gets a correction back.
+
+Every word enters a delay line of CRX_PILOT_DELAY (4) words. Word w is
+released when word w+4 arrives, and every decision of the unit is made at a
+release. The pilots of words w+1, w+2 and w+3 are then already in the line,
+which is what lets a slip be confirmed before the words around it leave. The
+delay does not depend on any setting.
+
+Constants in capitals are those of the receiver's shared constants include
+file. Equalizer outputs are called X and Y before any swap, and the released
+polarizations X and Y after it. The acquisition state S of a release is the
+value of ``acq_state`` in the release cycle, which is the state after the
+events of the previous release (chapter "Acquisition control").
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_lane_margin[7:0]``
+     - in
+     - Lane search margin m, in 1/64 of the second lane's power
+   * - ``cfg_slip_confirm[1:0]``
+     - in
+     - SLIP_CONFIRM, pilots that confirm a slip (1 to 3, 0 acts as 1)
+   * - ``acq_state``, ``acq_restart``
+     - in
+     - Acquisition state and the restart command pulse
+   * - ``bps_valid``, ``bps_tag``, ``bps_x``, ``bps_y``, ``bps_outlier_x``, ``bps_outlier_y``, ``bps_flags``
+     - in
+     - Word of the phase search
+   * - ``pil_valid``, ``pil_tag``, ``pil_lane``, ``pil_x``, ``pil_y``, ``pil_erase[20:0]``
+     - out
+     - Released word towards the demapper
+   * - ``pil_fb_valid``, ``pil_fb_tag``, ``pil_fb_quad_*``, ``pil_fb_dd_*``, ``pil_fb_lane_*``, ``pil_fb_pilot_*``
+     - out
+     - Feedback per equalizer output for the released word
+   * - ``pil_ev_valid``, ``pil_ev_tag``, ``pil_ev_flags``, ``pil_ev_lane_ok``, ``pil_ev_lane_fail``, ``pil_ev_sync_ok``, ``pil_ev_singular``, ``pil_ev_disagree``, ``pil_ev_slip``
+     - out
+     - Events of the released word
+   * - ``pil_lane_x``, ``pil_lane_y``, ``pil_rot_x``, ``pil_rot_y``, ``pil_poly_x``, ``pil_poly_y``, ``pil_swap``, ``pil_skew``
+     - out
+     - Status
+
+Timing
+------
+
+Let the word that releases word w (word w+4) be on ``bps_valid`` in cycle t.
+The release cycle of word w is t+1. In that cycle ``pil_ev_valid`` and
+``pil_fb_valid`` are high, with ``pil_ev_tag`` and ``pil_fb_tag`` equal to
+the tag of word w. The events and feedback are driven from registers of
+the unit in the release cycle, so ``imt_crx_acq`` can take them at the end
+of the same cycle and present the new state at the next release even with
+gap-free input. ``pil_valid`` is high in cycle t+2 with released word w.
+The first four words after the datapath reset release nothing. Every later
+word releases exactly one word, in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - ``bps_valid`` of word w+4
+     - ``pil_ev_valid``, ``pil_fb_valid`` of word w
+     - 1
+   * - ``bps_valid`` of word w+4
+     - ``pil_valid`` of word w
+     - 2
+
+Symbols and pilots
+------------------
+
+A symbol has I in bits 9..0 and Q in bits 19..10, two's complement, and
+lane j sits at bits 20j+19..20j of the word (chapter "Receiver
+microarchitecture", section "Buses").
+
+A pilot is read from its sign bits and checked against the corner level.
+Its corner index c is 0 for (+,+), 1 for (-,+), 2 for (-,-) and 3 for (+,-),
+the sign being negative for a value below zero. The pilot is valid only if
+both |I| >= 2L and |Q| >= 2L with L = CRX_LVL, that is, if both dimensions
+decide the outer level. A pilot bit pair (b_I, b_Q) has the corner index of
+the signs it sends (0 gives +3L). The rotation of a received pilot against
+a predicted one is n = (c_received - c_predicted) mod 4, so that the
+received pilot is the predicted one times i^n. An invalid pilot has no
+rotation and never equals any predicted pilot.
+
+Quadrant correction q (0..3) turns a symbol by ``exp(-i pi q/2)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - Out I
+     - Out Q
+   * - 0
+     - I
+     - Q
+   * - 1
+     - Q
+     - -I
+   * - 2
+     - -I
+     - -Q
+   * - 3
+     - -Q
+     - I
+
+A negated value of -512, which the phase search never produces, gives 511.
+
+Lane search
+-----------
+
+The lane search runs while S is LANE. Its release counter n starts at 0 at
+the first LANE release and counts every LANE release. At each release with
+n below CRX_LANE_WORDS (256), the power ``I^2 + Q^2`` of every lane of the
+arriving word (word w+4, not the released one) is added to a 27-bit sum per
+lane and per equalizer output. At n = 0 the sums are loaded rather than
+added. The sums cannot overflow.
+
+After the sum of the release with n = 255 the unit picks, for each output,
+the best lane b (largest sum, the lowest lane on equal sums) and the second
+power P2, the largest sum among the other 20 lanes. An output passes when
+
+``64 * P_b > (64 + m) * P2``
+
+computed exactly, m being the margin of the local settings (below). Equal
+sums therefore never pass. Let l_x and l_y be the best lanes and
+s = (l_y - l_x) mod 21.
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - Delayed output
+     - Delay d
+     - Common lane L
+   * - 0
+     - none
+     - 0
+     - l_x
+   * - 1, 2
+     - X
+     - s
+     - l_y
+   * - 19, 20
+     - Y
+     - 21 - s
+     - l_x
+   * - 3 to 18
+     - search fails
+     -
+     -
+
+The result is reported at the release with n = 287, 32 releases after the
+last sum, after which n returns to 0 and a new search starts if S stays
+LANE. The release with n = 287 gives ``pil_ev_lane_ok`` if both outputs
+pass and s is within CRX_ALIGN_MAX (2) of 0 mod 21, and
+``pil_ev_lane_fail`` otherwise. On success the lane result (l_x, l_y, d,
+which output is delayed, L) takes effect from the next release. A failed
+search leaves the previous result in place. When S is not LANE the counter
+is held at 0.
+
+Whole-symbol alignment
+----------------------
+
+The delayed output is read d symbols late across the word boundary: aligned
+symbol j of word w is raw symbol j - d of word w for j >= d, and raw symbol
+21 + j - d of word w-1 for j < d. The other output is not delayed. Both
+pilots then sit in lane L. The pilot of output p in aligned word k is raw
+symbol l_p of raw word k - wrap_p, where wrap_p is 1 if l_p + d_p >= 21 (the
+pilot of a delayed output at lane 19 or 20 lands in the next word).
+
+Before the first successful search the result is l_x = l_y = L = 0 and
+d = 0.
+
+PRBS checkers
+-------------
+
+While S is SYNC, each release feeds the aligned pilot of word w+1 of each
+output to that output's eight checkers. Checker h = 4P + r (poly P, 0 for
+x^7 + x^6 + 1 and 1 for x^7 + x^3 + 1, rotation r = 0..3) turns the pilot
+back by r (corner index c - r mod 4) and reads the bits b_I, b_Q of that
+corner. It keeps the last seven bits in a register R, R[0] the newest, and
+predicts
+
+.. list-table::
+   :header-rows: 1
+
+   * - Poly
+     - Predicted b_I
+     - Predicted b_Q
+   * - 0
+     - R[5] xor R[6]
+     - R[4] xor R[5]
+   * - 1
+     - R[2] xor R[6]
+     - R[1] xor R[5]
+
+A pilot is correct for a checker if it is valid, the checker has already
+taken four pilots, and both bits equal the prediction. The checker then
+shifts both received bits in (R becomes R[4:0], b_I, b_Q), whether correct
+or not, and an invalid pilot shifts in the bits of its signs. A correct
+pilot adds one to the checker's run count, any other pilot sets it to 0.
+The pilot count saturates at 4.
+
+An output locks when one of its checkers reaches a run of CRX_SYNC_PILOTS
+(16). If several reach it at the same pilot, the lowest h wins. A locked
+output stops its checkers and keeps the winning P and r and a generator
+state G, equal to that checker's R. From then on G advances by its own
+predictions at every release. The output that locked first waits in this
+way for the other.
+
+At the release at which both outputs are locked for the first time:
+
+* If X holds poly 0 and Y poly 1, or X poly 1 and Y poly 0, the release
+  gives ``pil_ev_sync_ok``. The swap is set if X holds poly 1.
+* If both hold one poly, the release gives ``pil_ev_singular``, and nothing
+  is kept.
+
+All checkers, locks and run counts are cleared at every release at which S
+is not SYNC, and on reset.
+
+Tracking
+--------
+
+A sync at release w (sync pilot w+1) loads the tracker of each output p:
+its quadrant T_p takes r_p at pilots w and w+1, and both pilots count as
+agreeing. From the next release on, S is LOCKED and the tracker runs.
+
+At a LOCKED release w the decision pilot is pilot w+1. For each output, let
+T be its quadrant at pilot w and q1, q2, q3 the rotations of pilots w+1,
+w+2, w+3 against their predictions, minus T, mod 4 (an invalid pilot has no
+q and equals nothing). With C the local SLIP_CONFIRM:
+
+* q1 = 0: the pilot agrees, and T stays.
+* q1 nonzero and equal to q2 if C >= 2, and to q3 if C = 3: a slip is
+  confirmed at pilot w+1, and T becomes T + q1 from pilot w+1 on.
+* otherwise: a disagreement at pilot w+1, and T stays.
+
+Pilots w+2 and w+3 are then judged again at their own releases against the
+new T, so the pilots that confirmed a slip agree. The release gives
+``pil_ev_slip`` if either output confirms a slip, and ``pil_ev_disagree`` if
+either output disagrees (both can be set, from different outputs).
+
+The predictions come from G. After the release G holds the state after
+pilot w+1.
+
+Regions and erasures
+--------------------
+
+Region k is the data between pilots k-1 and k in the aligned stream. Region
+k is erased if, for either output, the decision at pilot k is a slip or a
+disagreement, or the decision at pilot k-1 is a disagreement. A slip at
+pilot k-1 does not erase region k.
+
+Released word w holds the end of region w in lanes 0..L-1 and the start of
+region w+1 in lanes L+1..20. Lanes 0..L-1 of output p are turned by its
+quadrant at pilot w-1 and lanes L..20 by its quadrant at pilot w. The pilot
+lane's erase bit is set if either region is erased. Then the outputs are
+swapped if the swap is set: ``pil_x`` carries equalizer output Y and
+``pil_y`` output X.
+
+All bits of ``pil_erase`` are set if S is not LOCKED, if word w has
+``CRX_WFLAG_LOS`` or ``CRX_WFLAG_SAT`` set or either outlier flag, or if d
+is nonzero and word w-1 has any of these. A confirmed slip thus erases 20
+data symbols and a disagreement 40 (of each polarization).
+
+Feedback
+--------
+
+Feedback for released word w concerns raw word w of each equalizer output
+p, whose pilot is aligned pilot k = w + wrap_p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``pil_fb_lane_p``
+     - l_p
+   * - ``pil_fb_quad_p``
+     - Quadrant of output p at pilot k if S is LOCKED, else 0
+   * - ``pil_fb_pilot_p``
+     - Predicted bits of pilot k if S is LOCKED, else 0. Bit 1 is b_I and
+       bit 0 is b_Q
+   * - ``pil_fb_dd_p``
+     - S is LOCKED, regions k and k+1 are not erased by the rules of the
+       section above, and word w has no flag or outlier set
+
+For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
+counts as erased if the rotation of pilot w+2 against T at pilot w+1 is not
+0. Either outcome of that decision erases the region then, so the rule is
+exact.
+
+Events and status
+-----------------
+
+``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
+the state that produces it. The status outputs hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Value
+     - Reset
+   * - ``pil_lane_x``, ``pil_lane_y``
+     - l_x, l_y of the last successful search
+     - 0
+   * - ``pil_skew``
+     - d
+     - 0
+   * - ``pil_rot_x``, ``pil_rot_y``
+     - Quadrant of each output at the last decision pilot, loaded at sync
+     - 0
+   * - ``pil_poly_x``, ``pil_poly_y``
+     - Poly of each output at the last sync
+     - 0
+   * - ``pil_swap``
+     - 1 if X holds poly 1 at the last sync
+     - 0
+
+``acq_restart`` returns the lane result, the status, the quadrants and the
+polys to their reset values at the clock edge that ends its cycle.
+
+Local settings
+--------------
+
+The unit copies ``cfg_lane_margin`` and ``cfg_slip_confirm`` at every release
+of a word whose tag is a multiple of CRX_COMMIT_WORDS, and that release
+already uses the new copy. After the datapath reset the copy is m = 0 and
+C = 2. A lane margin of 32 (best lane 1.5 times the second) suits 16QAM with
+corner pilots. With C = 1 every disagreement is a slip.
