@@ -128,7 +128,7 @@ Lane search
 The lane search runs while S is LANE. Its release counter n starts at 0 at
 the first LANE release and counts every LANE release. At each release with
 n below CRX_LANE_WORDS (256), the power ``I^2 + Q^2`` of every lane of the
-arriving word (word w+4, not the released one) is added to a 27-bit sum per
+arriving word (word w+4, not the released one) is added to a 28-bit sum per
 lane and per equalizer output. At n = 0 the sums are loaded rather than
 added. The sums cannot overflow.
 
