@@ -99,7 +99,7 @@ Counters
      - Cleared
    * - State count
      - Releases since the state was entered, this one included
-     - On every change of state and on every restart
+     - On every change of state, on an acquisition timeout and on restart
    * - Acquisition count
      - Releases made while not LOCKED, this one included
      - On entering LOCKED, on an acquisition timeout and on restart
@@ -107,7 +107,8 @@ Counters
      - Event words among the last 64 (CRX_LOSS_WINDOW) LOCKED releases
      - On entering LOCKED
 
-The counters saturate at their maximum. An event word is a LOCKED release
+The state and acquisition counts are 16 bits wide and saturate at 65535.
+The loss window count is 7 bits wide and cannot overflow. An event word is a LOCKED release
 with ``pil_ev_disagree`` or ``pil_ev_slip`` set (a word with both counts
 once). The loss window is a shift register of one bit per LOCKED release,
 so it holds exactly the releases since LOCKED was entered when there are

@@ -128,7 +128,8 @@ Lane search
 The lane search runs while S is LANE. Its release counter n starts at 0 at
 the first LANE release and counts every LANE release. At each release with
 n below CRX_LANE_WORDS (256), the power ``I^2 + Q^2`` of every lane of the
-arriving word (word w+4, not the released one) is added to a 28-bit sum per
+arriving word (word w+4, not the released one) of each raw equalizer output
+(``bps_x`` and ``bps_y``, before alignment and swap) is added to a 28-bit sum per
 lane and per equalizer output. At n = 0 the sums are loaded rather than
 added. The sums cannot overflow.
 
@@ -213,8 +214,9 @@ predicts
 
 A pilot is correct for a checker if it is valid, the checker has already
 taken four pilots, and both bits equal the prediction. The checker then
-shifts both received bits in (R becomes R[4:0], b_I, b_Q), whether correct
-or not, and an invalid pilot shifts in the bits of its signs. A correct
+shifts both bits of the turned-back corner in (R becomes R[4:0], b_I, b_Q),
+whether correct or not, and an invalid pilot shifts in the bits of its
+turned-back signs in the same way. A correct
 pilot adds one to the checker's run count, any other pilot sets it to 0.
 The pilot count saturates at 4.
 
@@ -250,7 +252,8 @@ q and equals nothing). With C the local SLIP_CONFIRM:
 * q1 = 0: the pilot agrees, and T stays.
 * q1 nonzero and equal to q2 if C >= 2, and to q3 if C = 3: a slip is
   confirmed at pilot w+1, and T becomes T + q1 from pilot w+1 on.
-* otherwise: a disagreement at pilot w+1, and T stays.
+* otherwise: a disagreement at pilot w+1, and T stays. An invalid pilot
+  w+1 is therefore always a disagreement, also with C = 1.
 
 Pilots w+2 and w+3 are then judged again at their own releases against the
 new T, so the pilots that confirmed a slip agree. The release gives
@@ -296,11 +299,13 @@ p, whose pilot is aligned pilot k = w + wrap_p.
    * - ``pil_fb_quad_p``
      - Quadrant of output p at pilot k if S is LOCKED, else 0
    * - ``pil_fb_pilot_p``
-     - Predicted bits of pilot k if S is LOCKED, else 0. Bit 1 is b_I and
-       bit 0 is b_Q
+     - Predicted bits of pilot k if S is LOCKED, else 0. Bit 0 is b_I and
+       bit 1 is b_Q
    * - ``pil_fb_dd_p``
      - S is LOCKED, regions k and k+1 are not erased by the rules of the
-       section above, and word w has no flag or outlier set
+       section above, and word w has neither ``CRX_WFLAG_LOS`` nor
+       ``CRX_WFLAG_SAT`` nor either outlier flag set (an outlier of one
+       output clears the bit of both)
 
 For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
 counts as erased if the rotation of pilot w+2 against T at pilot w+1 is not

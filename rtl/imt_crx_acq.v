@@ -150,7 +150,7 @@ module imt_crx_acq (
       acq_state  <= state_next;
       acq_locked <= state_next == ST_LOCKED;
 
-      if (restart || hold || state_change) begin
+      if (restart || hold || reinit_all_next || state_change) begin
         state_cnt <= {CNT_W{1'b0}};
       end else begin
         state_cnt <= state_cnt_inc;

@@ -461,15 +461,18 @@ module imt_crx_pilot (
   assign pil_ev_disagree = track_run && dis_next;
   assign pil_ev_slip = track_run && slip_next;
 
-  // Feedback per equalizer output
+  // Feedback per equalizer output, with b_I moved to bit 0
+  wire [1:0] fb_pred_x = wrap_x ? pred_next_x : pred_cur_x;
+  wire [1:0] fb_pred_y = wrap_y ? pred_next_y : pred_cur_y;
+
   assign pil_fb_valid = rel_valid;
   assign pil_fb_tag = rel_tag;
   assign pil_fb_lane_x = lane_x;
   assign pil_fb_lane_y = lane_y;
   assign pil_fb_quad_x = !acq_lock ? 2'd0 : (wrap_x ? quad_next_x : quad_cur_x);
   assign pil_fb_quad_y = !acq_lock ? 2'd0 : (wrap_y ? quad_next_y : quad_cur_y);
-  assign pil_fb_pilot_x = !acq_lock ? 2'd0 : (wrap_x ? pred_next_x : pred_cur_x);
-  assign pil_fb_pilot_y = !acq_lock ? 2'd0 : (wrap_y ? pred_next_y : pred_cur_y);
+  assign pil_fb_pilot_x = !acq_lock ? 2'd0 : {fb_pred_x[0], fb_pred_x[1]};
+  assign pil_fb_pilot_y = !acq_lock ? 2'd0 : {fb_pred_y[0], fb_pred_y[1]};
   assign pil_fb_dd_x      = acq_lock && !rel_bad &&
       (wrap_x ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
   assign pil_fb_dd_y      = acq_lock && !rel_bad &&
