@@ -1,0 +1,928 @@
+// Pilot unit testbench
+
+module tb_crx_pilot;
+
+  `include "imt_crx_params.vh"
+
+  localparam int LVL = CRX_LVL;
+  localparam int SYMS = CRX_SYMS;
+  localparam int MAX_WORDS = 1400;
+  localparam int OFF = 64;
+  localparam int MAX_SYMS = MAX_WORDS * SYMS + 2 * OFF;
+  localparam int MAX_EVENTS = 64;
+  localparam int NOISE = 6;
+  localparam int MIN_CHECKS = 150000;
+
+  // Clock and resets
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = !clk;
+
+  // Settings shared by both units under test
+  logic [ 7:0] cfg_lane_margin;
+  logic [ 1:0] cfg_slip_confirm;
+  logic [15:0] cfg_cma_words;
+  logic [15:0] cfg_sync_timeout;
+  logic [15:0] cfg_acq_timeout;
+  logic [ 3:0] cfg_loss_limit;
+  logic        cfg_hold_cma;
+
+  // Unit A runs gap-free, unit B with valid gaps and pauses
+  logic         a_valid;
+  logic [ 15:0] a_tag;
+  logic [419:0] a_x;
+  logic [419:0] a_y;
+  logic [  1:0] a_flags;
+  logic         a_out_x;
+  logic         a_out_y;
+  logic         b_valid;
+  logic [ 15:0] b_tag;
+  logic [419:0] b_x;
+  logic [419:0] b_y;
+  logic [  1:0] b_flags;
+  logic         b_out_x;
+  logic         b_out_y;
+
+  // Pilot unit and acquisition outputs of each pair
+  logic a_pil_valid, b_pil_valid;
+  logic [15:0] a_pil_tag, b_pil_tag;
+  logic [4:0] a_pil_lane, b_pil_lane;
+  logic [419:0] a_pil_x, b_pil_x, a_pil_y, b_pil_y;
+  logic [20:0] a_pil_erase, b_pil_erase;
+  logic a_fb_valid, b_fb_valid;
+  logic [15:0] a_fb_tag, b_fb_tag;
+  logic [1:0] a_fb_quad_x, a_fb_quad_y, b_fb_quad_x, b_fb_quad_y;
+  logic a_fb_dd_x, a_fb_dd_y, b_fb_dd_x, b_fb_dd_y;
+  logic [4:0] a_fb_lane_x, a_fb_lane_y, b_fb_lane_x, b_fb_lane_y;
+  logic [1:0] a_fb_pilot_x, a_fb_pilot_y, b_fb_pilot_x, b_fb_pilot_y;
+  logic a_ev_valid, b_ev_valid;
+  logic [15:0] a_ev_tag, b_ev_tag;
+  logic [1:0] a_ev_flags, b_ev_flags;
+  logic a_ev_lane_ok, a_ev_lane_fail, a_ev_sync_ok, a_ev_singular, a_ev_disagree, a_ev_slip;
+  logic b_ev_lane_ok, b_ev_lane_fail, b_ev_sync_ok, b_ev_singular, b_ev_disagree, b_ev_slip;
+  logic [4:0] a_lane_x, a_lane_y, b_lane_x, b_lane_y;
+  logic [1:0] a_rot_x, a_rot_y, b_rot_x, b_rot_y;
+  logic a_poly_x, a_poly_y, b_poly_x, b_poly_y, a_swap, b_swap;
+  logic [1:0] a_skew, b_skew;
+  logic [1:0] a_state, b_state;
+  logic a_locked, b_locked;
+  logic a_restart, b_restart, a_reinit_all, b_reinit_all, a_reinit_y, b_reinit_y;
+  logic a_freq_reload, b_freq_reload, a_gain, b_gain, a_loss, b_loss;
+  logic a_cfg_restart, b_cfg_restart;
+
+  // Restart command during the commit interval of the chosen word block
+  int restart_block;
+  assign a_cfg_restart = restart_block >= 0 && int'(a_ev_tag) / 64 == restart_block;
+  assign b_cfg_restart = restart_block >= 0 && int'(b_ev_tag) / 64 == restart_block;
+
+  imt_crx_pilot u_pilot_a (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_lane_margin (cfg_lane_margin),
+      .cfg_slip_confirm(cfg_slip_confirm),
+      .acq_state       (a_state),
+      .acq_restart     (a_restart),
+      .bps_valid       (a_valid),
+      .bps_tag         (a_tag),
+      .bps_x           (a_x),
+      .bps_y           (a_y),
+      .bps_outlier_x   (a_out_x),
+      .bps_outlier_y   (a_out_y),
+      .bps_flags       (a_flags),
+      .pil_valid       (a_pil_valid),
+      .pil_tag         (a_pil_tag),
+      .pil_lane        (a_pil_lane),
+      .pil_x           (a_pil_x),
+      .pil_y           (a_pil_y),
+      .pil_erase       (a_pil_erase),
+      .pil_fb_valid    (a_fb_valid),
+      .pil_fb_tag      (a_fb_tag),
+      .pil_fb_quad_x   (a_fb_quad_x),
+      .pil_fb_quad_y   (a_fb_quad_y),
+      .pil_fb_dd_x     (a_fb_dd_x),
+      .pil_fb_dd_y     (a_fb_dd_y),
+      .pil_fb_lane_x   (a_fb_lane_x),
+      .pil_fb_lane_y   (a_fb_lane_y),
+      .pil_fb_pilot_x  (a_fb_pilot_x),
+      .pil_fb_pilot_y  (a_fb_pilot_y),
+      .pil_ev_valid    (a_ev_valid),
+      .pil_ev_tag      (a_ev_tag),
+      .pil_ev_flags    (a_ev_flags),
+      .pil_ev_lane_ok  (a_ev_lane_ok),
+      .pil_ev_lane_fail(a_ev_lane_fail),
+      .pil_ev_sync_ok  (a_ev_sync_ok),
+      .pil_ev_singular (a_ev_singular),
+      .pil_ev_disagree (a_ev_disagree),
+      .pil_ev_slip     (a_ev_slip),
+      .pil_lane_x      (a_lane_x),
+      .pil_lane_y      (a_lane_y),
+      .pil_rot_x       (a_rot_x),
+      .pil_rot_y       (a_rot_y),
+      .pil_poly_x      (a_poly_x),
+      .pil_poly_y      (a_poly_y),
+      .pil_swap        (a_swap),
+      .pil_skew        (a_skew)
+  );
+
+  imt_crx_acq u_acq_a (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_cma_words   (cfg_cma_words),
+      .cfg_sync_timeout(cfg_sync_timeout),
+      .cfg_acq_timeout (cfg_acq_timeout),
+      .cfg_loss_limit  (cfg_loss_limit),
+      .cfg_hold_cma    (cfg_hold_cma),
+      .cfg_restart     (a_cfg_restart),
+      .pil_ev_valid    (a_ev_valid),
+      .pil_ev_tag      (a_ev_tag),
+      .pil_ev_flags    (a_ev_flags),
+      .pil_ev_lane_ok  (a_ev_lane_ok),
+      .pil_ev_lane_fail(a_ev_lane_fail),
+      .pil_ev_sync_ok  (a_ev_sync_ok),
+      .pil_ev_singular (a_ev_singular),
+      .pil_ev_disagree (a_ev_disagree),
+      .pil_ev_slip     (a_ev_slip),
+      .acq_state       (a_state),
+      .acq_locked      (a_locked),
+      .acq_restart     (a_restart),
+      .acq_reinit_all  (a_reinit_all),
+      .acq_reinit_y    (a_reinit_y),
+      .acq_freq_reload (a_freq_reload),
+      .acq_ev_lock_gain(a_gain),
+      .acq_ev_lock_loss(a_loss)
+  );
+
+  imt_crx_pilot u_pilot_b (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_lane_margin (cfg_lane_margin),
+      .cfg_slip_confirm(cfg_slip_confirm),
+      .acq_state       (b_state),
+      .acq_restart     (b_restart),
+      .bps_valid       (b_valid),
+      .bps_tag         (b_tag),
+      .bps_x           (b_x),
+      .bps_y           (b_y),
+      .bps_outlier_x   (b_out_x),
+      .bps_outlier_y   (b_out_y),
+      .bps_flags       (b_flags),
+      .pil_valid       (b_pil_valid),
+      .pil_tag         (b_pil_tag),
+      .pil_lane        (b_pil_lane),
+      .pil_x           (b_pil_x),
+      .pil_y           (b_pil_y),
+      .pil_erase       (b_pil_erase),
+      .pil_fb_valid    (b_fb_valid),
+      .pil_fb_tag      (b_fb_tag),
+      .pil_fb_quad_x   (b_fb_quad_x),
+      .pil_fb_quad_y   (b_fb_quad_y),
+      .pil_fb_dd_x     (b_fb_dd_x),
+      .pil_fb_dd_y     (b_fb_dd_y),
+      .pil_fb_lane_x   (b_fb_lane_x),
+      .pil_fb_lane_y   (b_fb_lane_y),
+      .pil_fb_pilot_x  (b_fb_pilot_x),
+      .pil_fb_pilot_y  (b_fb_pilot_y),
+      .pil_ev_valid    (b_ev_valid),
+      .pil_ev_tag      (b_ev_tag),
+      .pil_ev_flags    (b_ev_flags),
+      .pil_ev_lane_ok  (b_ev_lane_ok),
+      .pil_ev_lane_fail(b_ev_lane_fail),
+      .pil_ev_sync_ok  (b_ev_sync_ok),
+      .pil_ev_singular (b_ev_singular),
+      .pil_ev_disagree (b_ev_disagree),
+      .pil_ev_slip     (b_ev_slip),
+      .pil_lane_x      (b_lane_x),
+      .pil_lane_y      (b_lane_y),
+      .pil_rot_x       (b_rot_x),
+      .pil_rot_y       (b_rot_y),
+      .pil_poly_x      (b_poly_x),
+      .pil_poly_y      (b_poly_y),
+      .pil_swap        (b_swap),
+      .pil_skew        (b_skew)
+  );
+
+  imt_crx_acq u_acq_b (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_cma_words   (cfg_cma_words),
+      .cfg_sync_timeout(cfg_sync_timeout),
+      .cfg_acq_timeout (cfg_acq_timeout),
+      .cfg_loss_limit  (cfg_loss_limit),
+      .cfg_hold_cma    (cfg_hold_cma),
+      .cfg_restart     (b_cfg_restart),
+      .pil_ev_valid    (b_ev_valid),
+      .pil_ev_tag      (b_ev_tag),
+      .pil_ev_flags    (b_ev_flags),
+      .pil_ev_lane_ok  (b_ev_lane_ok),
+      .pil_ev_lane_fail(b_ev_lane_fail),
+      .pil_ev_sync_ok  (b_ev_sync_ok),
+      .pil_ev_singular (b_ev_singular),
+      .pil_ev_disagree (b_ev_disagree),
+      .pil_ev_slip     (b_ev_slip),
+      .acq_state       (b_state),
+      .acq_locked      (b_locked),
+      .acq_restart     (b_restart),
+      .acq_reinit_all  (b_reinit_all),
+      .acq_reinit_y    (b_reinit_y),
+      .acq_freq_reload (b_freq_reload),
+      .acq_ev_lock_gain(b_gain),
+      .acq_ev_lock_loss(b_loss)
+  );
+
+  // Check bookkeeping
+  int n_checks;
+  int n_errors;
+  string scenario;
+
+  task automatic check(input bit ok, input string what);
+    n_checks++;
+    if (!ok) begin
+      n_errors++;
+      if (n_errors <= 40) $display("ERROR [%s] %s at %0t", scenario, what, $time);
+    end
+  endtask
+
+  // Scenario settings
+  int sc_words;
+  int sc_lane;
+  int sc_delay[2];
+  int sc_src[2];
+  int sc_src_y_after;
+  bit sc_singular;
+  int sc_drop_n;
+  bit sc_expect_lock;
+  int sc_switch_word;
+
+  // Transmitted symbols, with OFF symbols of data before time 0
+  int tx_i[2][MAX_SYMS];
+  int tx_q[2][MAX_SYMS];
+  bit tx_pilot[MAX_SYMS];
+  bit [1:0] tx_bits[2][MAX_SYMS];
+
+  // Channel per equalizer output and raw symbol index
+  int ch_quad[2][MAX_SYMS];
+  int ch_corrupt[2][MAX_SYMS];
+  int ch_noise_i[2][MAX_SYMS];
+  int ch_noise_q[2][MAX_SYMS];
+  bit [1:0] word_flags[MAX_WORDS];
+  bit [1:0] word_outlier[MAX_WORDS];
+
+  // Expected pilot events, by aligned pilot index
+  bit exp_slip[MAX_WORDS + 8];
+  bit exp_dis[MAX_WORDS + 8];
+  int n_exp_slip;
+  int n_exp_dis;
+
+  function automatic int common_delay();
+    return sc_delay[0] > sc_delay[1] ? sc_delay[0] : sc_delay[1];
+  endfunction
+
+  // Transmitted index of an aligned or raw position after the dropped symbol
+  function automatic int tx_index(input int n);
+    if (sc_drop_n >= 0 && n >= sc_drop_n) return n + 1 + OFF;
+    return n + OFF;
+  endfunction
+
+  function automatic int level(input int v);
+    if (v >= 2 * LVL) return 3 * LVL;
+    if (v >= 0) return LVL;
+    if (v >= -2 * LVL) return -LVL;
+    return -3 * LVL;
+  endfunction
+
+  function automatic int clip(input int v);
+    if (v > 511) return 511;
+    if (v < -511) return -511;
+    return v;
+  endfunction
+
+  // Build the transmitted streams and an undisturbed channel
+  task automatic build_tx(input int pilot_lane);
+    bit [6:0] prbs[2];
+    bit b0, b1;
+    for (int p = 0; p < 2; p++) begin
+      prbs[p] = 7'($urandom_range(1, 127));
+    end
+    for (int n = 0; n < MAX_SYMS; n++) begin
+      int t;
+      t = n - OFF;
+      tx_pilot[n] = t >= 0 && (t % SYMS) == pilot_lane;
+      for (int p = 0; p < 2; p++) begin
+        if (tx_pilot[n]) begin
+          // Step the PRBS twice, newest bit in bit 0
+          if (p == 0) b0 = prbs[p][5] ^ prbs[p][6];
+          else b0 = prbs[p][2] ^ prbs[p][6];
+          prbs[p] = {prbs[p][5:0], b0};
+          if (p == 0) b1 = prbs[p][5] ^ prbs[p][6];
+          else b1 = prbs[p][2] ^ prbs[p][6];
+          prbs[p] = {prbs[p][5:0], b1};
+          tx_bits[p][n] = {b1, b0};
+          tx_i[p][n] = b0 ? -3 * LVL : 3 * LVL;
+          tx_q[p][n] = b1 ? -3 * LVL : 3 * LVL;
+        end else begin
+          tx_bits[p][n] = 2'b00;
+          tx_i[p][n] = (2 * $urandom_range(0, 3) - 3) * LVL;
+          tx_q[p][n] = (2 * $urandom_range(0, 3) - 3) * LVL;
+        end
+        ch_quad[p][n] = 0;
+        ch_corrupt[p][n] = 0;
+        ch_noise_i[p][n] = $urandom_range(0, 2 * NOISE) - NOISE;
+        ch_noise_q[p][n] = $urandom_range(0, 2 * NOISE) - NOISE;
+      end
+    end
+    for (int w = 0; w < MAX_WORDS; w++) begin
+      word_flags[w] = 2'b00;
+      word_outlier[w] = 2'b00;
+    end
+    for (int k = 0; k < MAX_WORDS + 8; k++) begin
+      exp_slip[k] = 1'b0;
+      exp_dis[k]  = 1'b0;
+    end
+    n_exp_slip = 0;
+    n_exp_dis  = 0;
+  endtask
+
+  // Raw index of aligned pilot k of output p, before any dropped symbol
+  function automatic int raw_pilot(input int p, input int k);
+    return SYMS * k + sc_lane + sc_delay[p];
+  endfunction
+
+  // Aligned pilot index of the first pilot of output p at or after raw index m
+  function automatic int first_pilot(input int p, input int m);
+    int k;
+    k = (m - sc_lane - sc_delay[p] + SYMS - 1) / SYMS;
+    if (m - sc_lane - sc_delay[p] < 0) k = 0;
+    return k + (sc_lane + common_delay()) / SYMS;
+  endfunction
+
+  // Turn the channel of output p by q quarter turns from raw index m on
+  task automatic add_step(input int p, input int m, input int q);
+    int k;
+    for (int n = m; n < MAX_SYMS; n++) ch_quad[p][n] = (ch_quad[p][n] + q) % 4;
+    k = (m - sc_lane - sc_delay[p] + SYMS - 1) / SYMS;
+    k = k + (sc_lane + common_delay()) / SYMS;
+    if (!exp_slip[k]) n_exp_slip++;
+    exp_slip[k] = 1'b1;
+  endtask
+
+  // Disturb aligned pilot k of output p, turned by a quarter or not a corner
+  task automatic add_bad_pilot(input int p, input int k, input int kind);
+    int kk;
+    kk = k + (sc_lane + common_delay()) / SYMS;
+    ch_corrupt[p][raw_pilot(p, k)] = kind;
+    if (!exp_dis[kk]) n_exp_dis++;
+    exp_dis[kk] = 1'b1;
+  endtask
+
+  // Raw symbol m of output p as the phase search would give it
+  function automatic logic [19:0] raw_symbol(input int p, input int m);
+    int n, src, vi, vq, ti, tq;
+    n = tx_index(m - sc_delay[p]);
+    src = sc_src[p];
+    if (p == 1 && sc_singular && m / SYMS >= sc_switch_word) src = sc_src_y_after;
+    if (n < 0) n = 0;
+    vi = tx_i[src][n];
+    vq = tx_q[src][n];
+    if (ch_corrupt[p][m] == 1) begin
+      ti = -vq;
+      tq = vi;
+      vi = ti;
+      vq = tq;
+    end else if (ch_corrupt[p][m] == 2) begin
+      vi = LVL;
+      vq = -LVL;
+    end
+    for (int r = 0; r < ch_quad[p][m]; r++) begin
+      ti = -vq;
+      tq = vi;
+      vi = ti;
+      vq = tq;
+    end
+    vi = clip(vi + ch_noise_i[p][m]);
+    vq = clip(vq + ch_noise_q[p][m]);
+    return {vq[9:0], vi[9:0]};
+  endfunction
+
+  function automatic logic [419:0] raw_word(input int p, input int w);
+    logic [419:0] word;
+    for (int j = 0; j < SYMS; j++) word[20*j+:20] = raw_symbol(p, SYMS * w + j);
+    return word;
+  endfunction
+
+  // Drivers
+  int a_sent;
+  int b_sent;
+  bit run_a;
+  bit run_b;
+  int b_pause_word[MAX_EVENTS];
+  int n_pause;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run_a || a_sent >= sc_words) begin
+      a_valid <= 1'b0;
+    end else begin
+      a_valid <= 1'b1;
+      a_tag   <= 16'(a_sent);
+      a_x     <= raw_word(0, a_sent);
+      a_y     <= raw_word(1, a_sent);
+      a_flags <= word_flags[a_sent];
+      a_out_x <= word_outlier[a_sent][0];
+      a_out_y <= word_outlier[a_sent][1];
+      a_sent  <= a_sent + 1;
+    end
+  end
+
+  int b_idle;
+  always @(posedge clk) begin
+    if (!rst_n || !run_b || b_sent >= sc_words) begin
+      b_valid <= 1'b0;
+      b_idle  <= 0;
+    end else if (b_idle > 0) begin
+      b_valid <= 1'b0;
+      b_idle  <= b_idle - 1;
+    end else begin
+      b_valid <= 1'b1;
+      b_tag   <= 16'(b_sent);
+      b_x     <= raw_word(0, b_sent);
+      b_y     <= raw_word(1, b_sent);
+      b_flags <= word_flags[b_sent];
+      b_out_x <= word_outlier[b_sent][0];
+      b_out_y <= word_outlier[b_sent][1];
+      b_sent  <= b_sent + 1;
+      b_idle  <= ($urandom_range(0, 9) < 3) ? $urandom_range(1, 3) : 0;
+      for (int e = 0; e < n_pause; e++) if (b_pause_word[e] == b_sent) b_idle <= 12;
+    end
+  end
+
+  // Released words of unit A, kept for the comparison with unit B
+  logic [419:0] rec_x[MAX_WORDS];
+  logic [419:0] rec_y[MAX_WORDS];
+  logic [20:0] rec_erase[MAX_WORDS];
+  logic [4:0] rec_lane[MAX_WORDS];
+  logic [15:0] rec_ev[MAX_WORDS];
+  logic [15:0] rec_fb[MAX_WORDS];
+  bit rec_have[MAX_WORDS];
+  int a_released;
+  int b_released;
+  int a_ev_count;
+  int b_ev_count;
+
+  // Monitor results
+  int lock_word;
+  int n_lock_gain;
+  int n_lock_loss;
+  int n_singular;
+  int n_reinit_y;
+  int n_restart_pulse;
+  int n_lane_fail;
+  int n_slip_seen;
+  int n_dis_seen;
+  int n_erased_syms;
+  int n_unerased_wrong;
+  int n_checked_syms;
+  int drop_word;
+  int loss_word;
+  bit locked_at_release[MAX_WORDS];
+
+  // Constant offsets of unit A and unit B
+  logic a_valid_d, b_valid_d;
+  int a_arrived, b_arrived;
+  logic a_ev_d, b_ev_d;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid_d <= 1'b0;
+      b_valid_d <= 1'b0;
+      a_ev_d <= 1'b0;
+      b_ev_d <= 1'b0;
+      a_arrived <= 0;
+      b_arrived <= 0;
+    end else begin
+      a_valid_d <= a_valid;
+      b_valid_d <= b_valid;
+      a_ev_d <= a_ev_valid;
+      b_ev_d <= b_ev_valid;
+      if (a_valid) a_arrived <= a_arrived + 1;
+      if (b_valid) b_arrived <= b_arrived + 1;
+      check(a_ev_valid == (a_valid_d && a_arrived > 4), "A release one cycle after word w+4");
+      check(b_ev_valid == (b_valid_d && b_arrived > 4), "B release one cycle after word w+4");
+      check(a_pil_valid == a_ev_d, "A pil_valid one cycle after the events");
+      check(b_pil_valid == b_ev_d, "B pil_valid one cycle after the events");
+      check(a_fb_valid == a_ev_valid && b_fb_valid == b_ev_valid, "feedback with the events");
+    end
+  end
+
+  // Events of unit A
+  always @(posedge clk) begin
+    if (rst_n && a_ev_valid) begin
+      int w;
+      w = int'(a_ev_tag);
+      check(w == a_ev_count, "A releases words in order");
+      a_ev_count++;
+      locked_at_release[w] = a_state == CRX_ST_LOCKED;
+      rec_ev[w] = {
+        a_ev_flags,
+        a_ev_lane_ok,
+        a_ev_lane_fail,
+        a_ev_sync_ok,
+        a_ev_singular,
+        a_ev_disagree,
+        a_ev_slip,
+        a_state,
+        6'd0
+      };
+      rec_fb[w] = {a_fb_quad_x, a_fb_quad_y, a_fb_dd_x, a_fb_dd_y, a_fb_pilot_x, a_fb_pilot_y, 6'd0};
+      if (a_ev_singular) n_singular++;
+      if (a_ev_lane_fail) n_lane_fail++;
+      if (a_ev_slip) begin
+        n_slip_seen++;
+        check(exp_slip[w+1] || (sc_drop_n >= 0 && w >= drop_word - 4),
+              $sformatf("slip at pilot %0d is an injected one", w + 1));
+      end
+      if (a_ev_disagree) begin
+        n_dis_seen++;
+        check(exp_dis[w+1] || (sc_drop_n >= 0 && w >= drop_word - 4),
+              $sformatf("disagreement at pilot %0d is an injected one", w + 1));
+      end
+      if (a_ev_slip && sc_drop_n < 0) check(!exp_dis[w+1], "no slip on a disturbed pilot");
+      if (a_ev_valid && a_state == CRX_ST_LOCKED) check_feedback(w);
+    end
+  end
+
+  // Feedback of unit A against the channel
+  task automatic check_feedback(input int w);
+    int m, n, src;
+    logic [1:0] quad[2];
+    logic [1:0] pilot[2];
+    logic dd[2];
+    logic [4:0] lane[2];
+    if (sc_drop_n >= 0 && w >= drop_word - 8) return;
+    quad[0] = a_fb_quad_x;
+    quad[1] = a_fb_quad_y;
+    pilot[0] = a_fb_pilot_x;
+    pilot[1] = a_fb_pilot_y;
+    dd[0] = a_fb_dd_x;
+    dd[1] = a_fb_dd_y;
+    lane[0] = a_fb_lane_x;
+    lane[1] = a_fb_lane_y;
+    for (int p = 0; p < 2; p++) begin
+      check(int'(lane[p]) == (sc_lane + sc_delay[p]) % SYMS, "feedback lane is the raw pilot lane");
+      if (dd[p]) begin
+        m = SYMS * w + int'(lane[p]);
+        n = tx_index(m - sc_delay[p]);
+        src = sc_src[p];
+        if (p == 1 && sc_singular) src = sc_src_y_after;
+        check(tx_pilot[n], "feedback lane holds a pilot");
+        check(int'(quad[p]) == ch_quad[p][m], $sformatf(
+              "feedback quadrant of output %0d word %0d: %0d, channel %0d", p, w, quad[p], ch_quad[p][m]));
+        check(pilot[p] == tx_bits[src][n], "feedback pilot equals the sent pilot");
+      end
+    end
+  endtask
+
+  // Released words of unit A against the sent symbols
+  always @(posedge clk) begin
+    if (rst_n && a_pil_valid) begin
+      int w;
+      w = int'(a_pil_tag);
+      a_released = w + 1;
+      rec_x[w] = a_pil_x;
+      rec_y[w] = a_pil_y;
+      rec_erase[w] = a_pil_erase;
+      rec_lane[w] = a_pil_lane;
+      rec_have[w] = 1'b1;
+      check_word(w);
+    end
+  end
+
+  task automatic check_word(input int w);
+    int m, n, got_i, got_q, unerased, erased;
+    bit flagged;
+    unerased = 0;
+    erased = 0;
+    if (!locked_at_release[w]) begin
+      check(&a_pil_erase, $sformatf("word %0d not released in LOCKED is erased", w));
+      return;
+    end
+    flagged = |word_flags[w] || |word_outlier[w] ||
+        (w > 0 && common_delay() != 0 && (|word_flags[w-1] || |word_outlier[w-1]));
+    if (flagged) check(&a_pil_erase, $sformatf("flagged word %0d is erased", w));
+    for (int j = 0; j < SYMS; j++) begin
+      m = SYMS * w + j;
+      n = tx_index(m - common_delay());
+      if (tx_pilot[n]) begin
+        // The lane is stale between a sample slip and the next lock
+        if (!(sc_drop_n >= 0 && w >= drop_word && n_lock_gain < 2)) begin
+          check(int'(a_pil_lane) == j, $sformatf("pilot lane of word %0d", w));
+        end
+        continue;
+      end
+      if (a_pil_erase[j]) begin
+        erased++;
+        continue;
+      end
+      unerased++;
+      for (int p = 0; p < 2; p++) begin
+        logic [19:0] sym;
+        sym = p == 0 ? a_pil_x[20*j+:20] : a_pil_y[20*j+:20];
+        got_i = level(int'($signed(sym[9:0])));
+        got_q = level(int'($signed(sym[19:10])));
+        n_checked_syms++;
+        check(got_i == tx_i[p][n] && got_q == tx_q[p][n], $sformatf(
+              "word %0d lane %0d pol %0d: got (%0d,%0d) sent (%0d,%0d)", w, j, p, got_i, got_q,
+              tx_i[p][n], tx_q[p][n]));
+        if (!(got_i == tx_i[p][n] && got_q == tx_q[p][n])) n_unerased_wrong++;
+      end
+    end
+    if (!flagged) n_erased_syms += erased;
+    if (sc_drop_n >= 0 && w > drop_word && loss_word < 0) begin
+      check(unerased == 0, $sformatf("no unerased symbol after the sample slip, word %0d", w));
+    end
+  endtask
+
+  // Unit B against unit A, word by word
+  always @(posedge clk) begin
+    if (rst_n && b_ev_valid) begin
+      int w;
+      w = int'(b_ev_tag);
+      check(w == b_ev_count, "B releases words in order");
+      b_ev_count++;
+      check(rec_ev[w] == {
+        b_ev_flags,
+        b_ev_lane_ok,
+        b_ev_lane_fail,
+        b_ev_sync_ok,
+        b_ev_singular,
+        b_ev_disagree,
+        b_ev_slip,
+        b_state,
+        6'd0
+      }, $sformatf("B events of word %0d equal A's", w));
+      check(rec_fb[w] == {b_fb_quad_x, b_fb_quad_y, b_fb_dd_x, b_fb_dd_y, b_fb_pilot_x, b_fb_pilot_y,
+                          6'd0}, $sformatf("B feedback of word %0d equals A's", w));
+    end
+    if (rst_n && b_pil_valid) begin
+      int w;
+      w = int'(b_pil_tag);
+      b_released = w + 1;
+      check(rec_have[w] && rec_x[w] == b_pil_x && rec_y[w] == b_pil_y && rec_erase[w] == b_pil_erase
+            && rec_lane[w] == b_pil_lane, $sformatf("B word %0d equals A's", w));
+    end
+  end
+
+  // Acquisition events of unit A
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (a_gain) begin
+        n_lock_gain++;
+        if (lock_word < 0) lock_word = a_released;
+      end
+      if (a_loss) begin
+        n_lock_loss++;
+        if (loss_word < 0) loss_word = a_released;
+      end
+      if (a_reinit_y) begin
+        n_reinit_y++;
+        if (sc_singular && sc_switch_word > MAX_WORDS) sc_switch_word = a_sent + 8;
+      end
+      if (a_restart) begin
+        n_restart_pulse++;
+        check(a_reinit_all && a_freq_reload, "restart re-initializes taps and frequency");
+      end
+      check(a_locked == (a_state == CRX_ST_LOCKED), "acq_locked follows the state");
+    end
+  end
+
+  // Run one scenario
+  task automatic run(input string name);
+    int guard;
+    scenario = name;
+    $display("scenario %s: lane %0d delays %0d %0d sources %0d %0d confirm %0d words %0d", name,
+             sc_lane, sc_delay[0], sc_delay[1], sc_src[0], sc_src[1], cfg_slip_confirm, sc_words);
+    rst_n = 1'b0;
+    run_a = 1'b0;
+    run_b = 1'b0;
+    a_sent = 0;
+    b_sent = 0;
+    a_released = 0;
+    b_released = 0;
+    a_ev_count = 0;
+    b_ev_count = 0;
+    lock_word = -1;
+    loss_word = -1;
+    n_lock_gain = 0;
+    n_lock_loss = 0;
+    n_singular = 0;
+    n_reinit_y = 0;
+    n_restart_pulse = 0;
+    n_lane_fail = 0;
+    n_slip_seen = 0;
+    n_dis_seen = 0;
+    n_erased_syms = 0;
+    n_unerased_wrong = 0;
+    for (int w = 0; w < MAX_WORDS; w++) begin
+      rec_have[w] = 1'b0;
+      locked_at_release[w] = 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    run_a = 1'b1;
+    run_b = 1'b1;
+    guard = 0;
+    while ((b_released < sc_words - 4 || a_released < sc_words - 4) && guard < 20 * sc_words) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 20 * sc_words, "both units released every word");
+    repeat (4) @(posedge clk);
+    run_a = 1'b0;
+    run_b = 1'b0;
+    $display("scenario %s: lock at word %0d, gains %0d losses %0d, slips %0d (expected %0d), disagreements %0d (expected %0d), erased symbols %0d, checked symbols %0d",
+             name, lock_word, n_lock_gain, n_lock_loss, n_slip_seen, n_exp_slip, n_dis_seen, n_exp_dis,
+             n_erased_syms, n_checked_syms);
+  endtask
+
+  // Lock bound: CMA words, the lane search with its report, 4 fill and 16 correct pilots
+  function automatic int lock_bound();
+    return int'(cfg_cma_words) + 288 + CRX_PILOT_DELAY + CRX_SYNC_PILOTS + 4;
+  endfunction
+
+  // Quarter-turn steps at every symbol position, spaced by gap words
+  task automatic plan_steps(input int first_word, input int gap, input int outputs_mode);
+    int w, q, pmask;
+    for (int j = 0; j < SYMS; j++) begin
+      w = first_word + gap * j;
+      q = 1 + (j % 3);
+      pmask = outputs_mode == 0 ? 1 + (j % 3) : outputs_mode;
+      for (int p = 0; p < 2; p++) begin
+        if (pmask[p]) add_step(p, SYMS * w + j, q);
+      end
+      b_pause_word[n_pause] = w + (j % 5);
+      n_pause++;
+    end
+  endtask
+
+  task automatic defaults();
+    cfg_lane_margin = 8'd32;
+    cfg_slip_confirm = 2'd2;
+    cfg_cma_words = 16'd16;
+    cfg_sync_timeout = 16'd64;
+    cfg_acq_timeout = 16'd0;
+    cfg_loss_limit = 4'd15;
+    cfg_hold_cma = 1'b0;
+    restart_block = -1;
+    sc_singular = 1'b0;
+    sc_drop_n = -1;
+    sc_switch_word = 1 << 30;
+    sc_src[0] = 0;
+    sc_src[1] = 1;
+    sc_src_y_after = 1;
+    n_pause = 0;
+    n_checked_syms = 0;
+    drop_word = 1 << 30;
+  endtask
+
+  // Checks common to the scenarios with injected steps and pilots
+  task automatic check_slips(input string name, input int extra_dis);
+    check(lock_word >= 0 && lock_word <= lock_bound(), $sformatf("%s: lock at word %0d within %0d",
+                                                                  name, lock_word, lock_bound()));
+    check(n_slip_seen == n_exp_slip, $sformatf("%s: %0d slips for %0d injected", name, n_slip_seen,
+                                               n_exp_slip));
+    check(n_dis_seen == n_exp_dis + extra_dis, $sformatf("%s: %0d disagreements for %0d injected",
+                                                          name, n_dis_seen, n_exp_dis));
+    check(n_erased_syms <= 20 * n_slip_seen + 40 * n_dis_seen, $sformatf(
+          "%s: %0d erased symbols for %0d slips and %0d disagreements", name, n_erased_syms,
+          n_slip_seen, n_dis_seen));
+    check(n_unerased_wrong == 0, $sformatf("%s: no wrong unerased symbol", name));
+  endtask
+
+  int seed;
+  initial begin
+    rst_n = 1'b0;
+    run_a = 1'b0;
+    run_b = 1'b0;
+    n_checks = 0;
+    n_errors = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Steps at every position, both outputs, noise pilots, flagged words, then a restart
+    defaults();
+    sc_words = 1300;
+    sc_lane = 5;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    plan_steps(380, 8, 0);
+    add_bad_pilot(0, 560, 1);
+    add_bad_pilot(1, 570, 1);
+    add_bad_pilot(0, 580, 2);
+    add_bad_pilot(1, 590, 2);
+    word_outlier[600] = 2'b01;
+    word_flags[606] = 2'b10;
+    word_outlier[612] = 2'b10;
+    restart_block = 10;
+    run("steps");
+    check(n_restart_pulse == 1, "steps: one restart pulse");
+    check(n_lock_loss == 1 && n_lock_gain == 2, "steps: lock lost by the restart and regained");
+    check_slips("steps", 0);
+
+    // Swap, Y one symbol late, pilot in the last lane, SLIP_CONFIRM 3
+    defaults();
+    cfg_slip_confirm = 2'd3;
+    sc_words = 620;
+    sc_lane = 20;
+    sc_delay[0] = 0;
+    sc_delay[1] = 1;
+    sc_src[0] = 1;
+    sc_src[1] = 0;
+    build_tx(sc_lane);
+    plan_steps(380, 8, 0);
+    add_bad_pilot(0, 560, 1);
+    add_bad_pilot(1, 575, 1);
+    run("swap_skew1_wrap");
+    check(a_swap == 1'b1, "swap_skew1_wrap: outputs swapped");
+    check(a_skew == 2'd1, "swap_skew1_wrap: skew of one symbol");
+    check_slips("swap_skew1_wrap", 0);
+
+    // X two symbols late, pilot wrapping into the next word, SLIP_CONFIRM 1
+    defaults();
+    cfg_slip_confirm = 2'd1;
+    sc_words = 620;
+    sc_lane = 19;
+    sc_delay[0] = 2;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    plan_steps(380, 8, 3);
+    add_bad_pilot(0, 560, 2);
+    add_bad_pilot(1, 575, 2);
+    run("skew2_confirm1");
+    check(a_swap == 1'b0 && a_skew == 2'd2, "skew2_confirm1: no swap, skew of two symbols");
+    check_slips("skew2_confirm1", 0);
+
+    // Y two symbols late with a swap, steps on one output only
+    defaults();
+    sc_words = 620;
+    sc_lane = 0;
+    sc_delay[0] = 1;
+    sc_delay[1] = 3;
+    sc_src[0] = 1;
+    sc_src[1] = 0;
+    build_tx(sc_lane);
+    plan_steps(380, 8, 2);
+    run("swap_skew2");
+    check(a_swap == 1'b1 && a_skew == 2'd2, "swap_skew2: swap, skew of two symbols");
+    check_slips("swap_skew2", 0);
+
+    // Both outputs on one polarization, then Y re-initialized
+    defaults();
+    sc_words = 1000;
+    sc_lane = 10;
+    sc_delay[0] = 0;
+    sc_delay[1] = 1;
+    sc_singular = 1'b1;
+    sc_src[0] = 0;
+    sc_src[1] = 0;
+    sc_src_y_after = 1;
+    build_tx(sc_lane);
+    run("singular");
+    check(n_singular == 1 && n_reinit_y == 1, "singular: one singularity and one Y re-initialization");
+    check(n_lock_gain == 1 && lock_word > lock_bound(), "singular: lock after the re-initialization");
+    check(n_unerased_wrong == 0, "singular: no wrong unerased symbol");
+
+    // Sample slip after lock
+    defaults();
+    cfg_loss_limit = 4'd4;
+    sc_words = 1100;
+    sc_lane = 7;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    sc_drop_n = SYMS * 400 + 9;
+    drop_word = 400;
+    run("sample_slip");
+    check(loss_word >= drop_word && loss_word <= drop_word + CRX_LOSS_WINDOW, $sformatf(
+          "sample_slip: lock lost at word %0d, within the loss window after %0d", loss_word, drop_word));
+    check(n_lock_gain == 2, "sample_slip: lock regained on the new lane");
+    check(a_lane_x == 5'(sc_lane - 1) && a_lane_y == 5'(sc_lane - 1), "sample_slip: new pilot lane");
+    check(n_unerased_wrong == 0, "sample_slip: no wrong unerased symbol");
+
+    // Lanes three symbols apart fail the search
+    defaults();
+    sc_words = 700;
+    sc_lane = 3;
+    sc_delay[0] = 0;
+    sc_delay[1] = 3;
+    build_tx(sc_lane);
+    run("skew3_fails");
+    check(n_lane_fail == 2 && n_lock_gain == 0, $sformatf(
+          "skew3_fails: %0d lane failures and no lock", n_lane_fail));
+
+    // Result
+    $display("checks %0d, errors %0d", n_checks, n_errors);
+    if (n_errors == 0 && n_checks >= MIN_CHECKS) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
