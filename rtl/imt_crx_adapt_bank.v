@@ -142,7 +142,8 @@ module imt_crx_adapt_bank (
   generate
     for (t = 0; t < CTAPS; t = t + 1) begin : g_tap
       localparam integer FILTER = t / CRX_TAPS;
-      localparam integer MIRROR = (FILTER >= CRX_F_YX) ? t + CRX_TAPS - 1 - 2 * (t % CRX_TAPS) - 2 * CRX_TAPS : t;
+      localparam integer MIRROR = (FILTER >= CRX_F_YX) ?
+          (CRX_F_YY - FILTER) * CRX_TAPS + CRX_TAPS - 1 - t % CRX_TAPS : t;
       localparam signed [ACC_W-1:0] INIT_I = (t == CENTER_XX || t == CENTER_YY) ? ACC_ONE : 0;
       localparam signed [TAP_W-1:0] INIT_TAP = (t == CENTER_XX || t == CENTER_YY) ? TAP_ONE : 0;
 
