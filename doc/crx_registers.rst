@@ -1,0 +1,410 @@
+Receiver registers
+==================
+
+The register unit (imt_crx_regs) is the receiver's APB3 slave. It owns a 4 KB
+address space with zero wait states and holds the settings, the status view
+of the datapath, seven saturating event counters with an atomic snapshot, the
+sticky interrupt status with its mask, and the host access to the equalizer
+taps. Every setting is written into a pending copy and reaches the datapath
+through a committed copy at a word boundary, so a word is always processed
+with one consistent set of settings. The C header ``sw/imt_crx_regs.h`` and
+``rtl/include/imt_crx_regmap.vh`` give the same map.
+
+A cycle is one period of ``clk``. "Accepted in cycle t" means sampled at the
+rising edge that ends cycle t. A word's tag is its index counted from the
+release of the datapath reset, modulo 2^16, as the chapter "Receiver
+microarchitecture" defines it.
+
+Access timing
+-------------
+
+The unit decodes ``paddr`` in every cycle and registers the result, so the
+select used in the access phase comes from a flop and the read data is an
+AND-OR of register outputs. Bits 1 and 0 of ``paddr`` are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Behaviour
+   * - pready
+     - High in every access phase (psel and penable high) while the register
+       domain is out of reset, low in every other cycle
+   * - pslverr
+     - High with pready for the error cases listed below
+   * - prdata
+     - The selected register as it is in the access cycle, during a read
+       access phase without error; zero in every other cycle
+   * - irq
+     - A flop holding the OR of IRQ_STATUS and IRQ_MASK of the previous cycle
+
+A write takes effect at the end of its access cycle, so a read in the next
+transfer returns the new value. An access gets pslverr, and then has no
+effect and reads as zero, when it is:
+
+* a read or write of an address that the table below does not list,
+* a write to a read-only register (ID, TAP_DATA, STATUS, PILOT_STATUS, FREQ,
+  NOISE, COUNT[n]),
+* a write to TAP_INDEX with a value above 35,
+* a write to CMD with bit 1 (TAP_LOAD) set while the committed FREEZE
+  (``cfg_freeze``) is 0 in the access cycle. The whole write is refused, so a
+  RESTART bit in the same write is ignored too.
+
+Register map
+------------
+
+RW registers read back the pending copy, which is the value last written.
+Bits not listed read as zero and are ignored on write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x43525801
+   * - 0x004
+     - CTRL
+     - RW
+     - 0 HOLD_CMA (0), 1 FREEZE (0)
+   * - 0x008
+     - CMD
+     - W, reads pending
+     - 0 RESTART, 1 TAP_LOAD. Writing 1 makes the command pending, writing 0
+       has no effect. A read returns the commands still pending, so a bit
+       reads 0 again once its command is committed
+   * - 0x00C
+     - INPUT
+     - RW
+     - 15..0 LOS_THRESH (256), 22..16 SAT_LIMIT (4)
+   * - 0x010
+     - FREQ_INIT
+     - RW
+     - 23..0 FREQ_INIT, two's complement phase increment per symbol (0)
+   * - 0x014
+     - FREQ_LOOP
+     - RW
+     - 3..0 FREQ_GAIN (5), 7..4 SLOPE_GAIN (4), 31..16 FD_THRESH (64)
+   * - 0x018
+     - PHASE
+     - RW
+     - 7..0 BPS_LIMIT (64)
+   * - 0x01C
+     - PILOT
+     - RW
+     - 7..0 LANE_MARGIN (32), 9..8 SLIP_CONFIRM (2), 15..12 LOSS_LIMIT (4).
+       A SLIP_CONFIRM or LOSS_LIMIT written as 0 is stored as 1
+   * - 0x020
+     - ACQ_WORDS
+     - RW
+     - 15..0 CMA_WORDS (4096), 31..16 SYNC_TIMEOUT (1024)
+   * - 0x024
+     - ACQ_TIMEOUT
+     - RW
+     - 15..0 ACQ_TIMEOUT (16384)
+   * - 0x028
+     - ADAPT
+     - RW
+     - 3..0 MU_CMA (10), 7..4 MU_DD (11), 10..8 U_LOG2 (3), 31..16
+       CMA_RADIUS (13517). A U_LOG2 written above 4 is stored as 4
+   * - 0x02C
+     - DEMAP
+     - RW
+     - 7..0 LLR_GAIN in 1/16 (16), 11..8 PRIOR (0)
+   * - 0x030
+     - TAP_INDEX
+     - RW
+     - 5..0 index 9f + k of the tap that TAP_DATA shows (0)
+   * - 0x034
+     - TAP_DATA
+     - RO
+     - Applied tap k of filter f selected by TAP_INDEX: 11..0 I, 27..16 Q,
+       two's complement
+   * - 0x040
+     - STATUS
+     - RO
+     - 1..0 acquisition state (0 CMA, 1 LANE, 2 SYNC, 3 LOCKED), 2 locked,
+       3 polarization swap, 5..4 skew in symbols
+   * - 0x044
+     - PILOT_STATUS
+     - RO
+     - 4..0 pilot lane of output X, 12..8 pilot lane of output Y, 17..16
+       rotation of X, 19..18 rotation of Y, 20 polynomial of X, 21
+       polynomial of Y
+   * - 0x048
+     - FREQ
+     - RO
+     - Current phase increment per symbol, 24 bits sign-extended to 32
+   * - 0x04C
+     - NOISE
+     - RO
+     - 15..0 noise estimate of X, 31..16 noise estimate of Y, as the
+       demapper applies them
+   * - 0x050
+     - IRQ_STATUS
+     - RW1C
+     - Sticky events: 0 lock gained, 1 lock lost, 2 slip, 3 saturation,
+       4 loss of signal
+   * - 0x054
+     - IRQ_MASK
+     - RW
+     - 4..0 enables of the IRQ_STATUS bits (0)
+   * - 0x058
+     - CNT_CTRL
+     - WO
+     - 0 snapshot, 1 clear. Reads as zero
+   * - 0x080 + 4n
+     - COUNT[n]
+     - RO
+     - Counter snapshots, n = 0..6, in the table of section Counters
+   * - 0x100 + 4i
+     - TAP_STAGE[i]
+     - RW
+     - i = 9f + k = 0..35: staged tap k of filter f, 11..0 I, 27..16 Q, two's
+       complement. Reset: I = 1024 for i = 4 and i = 31 (the center taps of
+       hxx and hyy), 0 for every other I and Q. A component written as
+       -2048 is stored as -2047
+
+The filters are numbered f = 0 (hxx), 1 (hxy), 2 (hyx) and 3 (hyy), and k is
+the tap index 0..8 of the bus layout in the chapter "Receiver
+microarchitecture", section "Buses". The meaning of each setting is given in
+the chapter of the unit that uses it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Signal
+     - Used by
+   * - LOS_THRESH, SAT_LIMIT
+     - cfg_los_thresh, cfg_sat_limit
+     - Input unit
+   * - FREQ_INIT, FREQ_GAIN, SLOPE_GAIN, FD_THRESH
+     - cfg_freq_init, cfg_freq_gain, cfg_slope_gain, cfg_fd_thresh
+     - Frequency unit
+   * - BPS_LIMIT
+     - cfg_bps_limit
+     - Phase search
+   * - LANE_MARGIN, SLIP_CONFIRM
+     - cfg_lane_margin, cfg_slip_confirm
+     - Pilot unit
+   * - LOSS_LIMIT, CMA_WORDS, SYNC_TIMEOUT, ACQ_TIMEOUT, HOLD_CMA, RESTART
+     - cfg_loss_limit, cfg_cma_words, cfg_sync_timeout, cfg_acq_timeout,
+       cfg_hold_cma, cfg_restart
+     - Acquisition control
+   * - MU_CMA, MU_DD, U_LOG2, CMA_RADIUS, FREEZE, TAP_LOAD, TAP_STAGE[i]
+     - cfg_mu_cma, cfg_mu_dd, cfg_u_log2, cfg_cma_radius, cfg_freeze,
+       cfg_tap_load, cfg_tap_values
+     - Adaptation
+   * - LLR_GAIN, PRIOR
+     - cfg_llr_gain, cfg_prior
+     - Demapper
+
+TAP_STAGE[i] drives bits 24i+23..24i of ``cfg_tap_values``, I in the low 12
+bits. The reset values make the receiver acquire on the reference channel
+without any register write.
+
+Commit rule
+-----------
+
+Every write lands in the pending copy. The committed copy drives the
+``cfg_*`` outputs and takes the whole pending copy at these edges:
+
+* every edge while the datapath is in reset (``dp_rst_n`` low),
+* every edge after the datapath reset until the input unit presents its
+  first word, that is while no cycle with ``in_valid`` high has been seen.
+  The edge that ends the cycle in which word 0 is on ``in_valid`` commits
+  nothing,
+* the edge that ends a cycle with ``in_valid`` high and ``in_tag`` equal to
+  63 modulo 64 (CRX_COMMIT_WORDS). The new values hold from word 64m on.
+
+A write counts for a commit edge only if its access cycle ends before that
+edge, because the committed copy takes the pending copy as it was before the
+edge. A write whose access phase is in the cycle of a commit edge therefore
+reaches the committed copy at the next commit edge. For a word-level model,
+let c0 be the cycle in which word 0 is on ``in_valid``. The first word that
+uses a write with access cycle c (its commit word) is:
+
+* word 0 if c <= c0 - 2,
+* otherwise the first multiple of 64 greater than t + 1, where t is the tag
+  of the last word on ``in_valid`` in cycle c or before it, counted from the
+  datapath reset, and t = -1 if there is none. A write in cycle c0 - 1 thus
+  applies from word 64.
+
+RESTART and TAP_LOAD are commands. A write of 1 makes a command pending. At
+a tag-63 edge the committed command takes the pending one and the pending one
+clears, so ``cfg_restart`` or ``cfg_tap_load`` is 1 for exactly one commit
+interval (the 64 words from 64m). A command written in the cycle of that edge
+stays pending for the next interval. Commands are never committed by the
+first two rules: while the datapath is in reset or has not yet accepted its
+first word, ``cfg_restart`` and ``cfg_tap_load`` are 0 and written commands
+wait for the first tag-63 edge.
+
+``cfg_tap_load`` is never 1 while ``cfg_freeze`` is 0. A TAP_LOAD write is
+refused with pslverr unless ``cfg_freeze`` is 1 in its access cycle, so you
+set FREEZE, wait until it is committed, write the staging registers and then
+TAP_LOAD. If FREEZE is written to 0 before the pending TAP_LOAD commits, the
+edge that commits the 0 discards the load: ``cfg_tap_load`` stays 0 and the
+command no longer reads as pending. The adaptation unit loads
+``cfg_tap_values`` while ``cfg_tap_load`` is 1, as its own chapter states.
+TAP_STAGE[i] is committed like every other setting, so you can write the
+staging registers for the next load while a load is committed.
+
+Status
+------
+
+STATUS, PILOT_STATUS, FREQ, NOISE and TAP_DATA show the datapath's signals
+(``acq_state``, ``acq_locked``, ``pil_swap``, ``pil_skew``, ``pil_lane_x``,
+``pil_lane_y``, ``pil_rot_x``, ``pil_rot_y``, ``pil_poly_x``, ``pil_poly_y``,
+``nco_freq``, ``dem_noise_x``, ``dem_noise_y`` and ``adapt_taps``) as they
+are in the access cycle, without a copy. They hold the datapath's reset
+values while the datapath is in reset.
+
+Interrupt
+---------
+
+Each IRQ_STATUS bit is set at the end of a cycle in which its event occurs.
+A write of 1 clears a bit, and an event on the same bit in the access cycle
+of that write leaves it set. ``irq`` follows one cycle after IRQ_STATUS and
+IRQ_MASK, so an event shows on ``irq`` two cycles after it when its mask bit
+is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set in a cycle with
+   * - 0
+     - LOCK_GAIN
+     - ``acq_ev_lock_gain``
+   * - 1
+     - LOCK_LOSS
+     - ``acq_ev_lock_loss``
+   * - 2
+     - SLIP
+     - ``pil_ev_valid`` and ``pil_ev_slip``
+   * - 3
+     - SAT
+     - ``in_valid`` and ``in_flags`` bit CRX_WFLAG_SAT (a word with more
+       saturated samples than SAT_LIMIT)
+   * - 4
+     - LOS
+     - ``in_valid`` and ``in_flags`` bit CRX_WFLAG_LOS
+
+Counters
+--------
+
+Every counter is 32 bits, adds its increment at the end of each cycle and
+stops at 0xFFFFFFFF. The increment of a cycle is registered first and added
+one cycle later, so the count of a counter after the edge ending cycle t
+covers the events of cycles up to t - 1 plus the registered increment of
+cycle t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - Name
+     - Increment in a cycle
+   * - 0
+     - WORDS_OUT
+     - 1 with ``dem_ev_word`` (an output word)
+   * - 1
+     - ERASED_WORDS
+     - 1 with ``dem_ev_erased`` (an output word with any erase flag set)
+   * - 2
+     - SLIPS
+     - 1 with ``pil_ev_valid`` and ``pil_ev_slip`` (a confirmed slip)
+   * - 3
+     - DISAGREE
+     - 1 with ``pil_ev_valid`` and ``pil_ev_disagree``
+   * - 4
+     - LOCK_LOSS
+     - 1 with ``acq_ev_lock_loss``
+   * - 5
+     - SAT_SAMPLES
+     - ``in_sat_count`` with ``in_valid`` (saturated samples of the word)
+   * - 6
+     - LOS_WORDS
+     - 1 with ``in_valid`` and ``in_flags`` bit CRX_WFLAG_LOS
+
+A write to CNT_CTRL with bit 0 set copies all seven counters into the COUNT
+registers at the end of the access cycle, so one set of reads is consistent.
+The copy holds every event up to the cycle before the access cycle. An event
+in the access cycle is counted after the copy. With bit 1 set, every counter
+restarts from the increment of the access cycle, so an event in that cycle is
+kept. Setting both bits reads and restarts the counters without losing an
+event. The COUNT registers hold their values until the next snapshot.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Setting, staging or command write and a commit edge
+     - The write reaches the committed copy at the next commit edge; the
+       commit takes the pending copy as it was before the write
+   * - TAP_LOAD write and a commit edge that changes ``cfg_freeze``
+     - The check uses ``cfg_freeze`` of the access cycle, before the edge
+   * - Pending TAP_LOAD and a commit of FREEZE = 0
+     - The load is discarded
+   * - Counter increment and a snapshot
+     - The snapshot excludes the event; the counter keeps it
+   * - Counter increment and a clear
+     - The counter holds that one increment
+   * - Counter increment at 0xFFFFFFFF
+     - The counter stays at 0xFFFFFFFF
+   * - IRQ_STATUS clear and an event on the same bit
+     - The bit stays set
+   * - TAP_DATA read and a change of ``adapt_taps``
+     - The read returns the tap as it is in the access cycle
+   * - An event and ``presetn`` taking effect
+     - The event is lost
+
+Resets
+------
+
+``presetn`` and ``crx_rst_n`` pass through their own two-flop synchronizers,
+as in the chapter "Interface specification", section "Resets", so each
+domain enters reset two cycles after its pin is sampled low and runs from two
+cycles after it is sampled high. An access whose access phase is in the first
+cycle after the register reset ends completes in that cycle.
+
+``presetn`` resets every register of the unit: the pending and committed
+copies (including TAP_STAGE and the commands), TAP_INDEX, IRQ_STATUS,
+IRQ_MASK, ``irq``, the counters and their snapshots. While it is low,
+``pready`` is low and accesses are ignored. The datapath keeps running. The
+``cfg_*`` outputs take their reset values at once, in the middle of a commit
+interval, so the units that sample their settings after that point use the
+reset values for the words of that interval while units that sampled earlier
+keep the old ones until the next boundary. The commit state belongs to the
+datapath and is kept.
+
+``crx_rst_n`` alone leaves every register, the pending copy, the counters,
+their snapshots and the interrupt state as they are. It restarts the commit
+state: while the datapath is in reset and until its first word, the
+committed copy follows the pending copy at every edge, so pending writes
+apply from word 0. The committed commands are cleared, and pending commands
+stay pending until the first tag-63 edge after the reset. An increment
+registered before the reset is still added. The datapath raises no events
+while it is in reset.
+
+Verification
+------------
+
+The unit testbench (``dv/crx/units/regs``) drives the APB port and every
+datapath input at random and compares the unit in every cycle with a
+cycle-by-cycle model written from this chapter: every response and read
+value, every ``cfg_*`` output and ``irq``. The bound checker
+``imt_crx_regs_checker`` carries the APB protocol, pready and pslverr rules,
+the commit timing, counter saturation, ``irq`` and the one-hot register
+select as assertions.
