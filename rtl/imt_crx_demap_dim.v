@@ -1,0 +1,94 @@
+// Demapper LLR pair of one dimension
+
+module imt_crx_demap_dim (
+    input wire clk,
+
+    input wire        d0_valid,
+    input wire [ 9:0] d0_value,
+    input wire        d1_valid,
+    input wire [16:0] d1_scale,
+    input wire        d2_valid,
+    input wire [ 4:0] d2_shift,
+    input wire [ 3:0] d2_prior,
+
+    output reg [4:0] d3_llr_sign,
+    output reg [4:0] d3_llr_amp
+);
+
+  `include "imt_crx_params.vh"
+  `include "imt_crx_demap.vh"
+
+  localparam integer QUOT_W = 6;
+  localparam integer SUM_W = 7;
+  localparam integer TWO_L_VALUE = 2 * CRX_LVL;
+  localparam integer QUOT_TOP_VALUE = 2 * CRX_DEM_CLAMP;
+  localparam integer LLR_BOTTOM_VALUE = -CRX_LLR_MAX;
+  localparam [CRX_DEM_MAG_W-1:0] TWO_L = TWO_L_VALUE[CRX_DEM_MAG_W-1:0];
+  localparam [QUOT_W-1:0] QUOT_TOP = QUOT_TOP_VALUE[QUOT_W-1:0];
+  localparam signed [SUM_W-1:0] LLR_TOP = CRX_LLR_MAX[SUM_W-1:0];
+  localparam signed [SUM_W-1:0] LLR_BOTTOM = LLR_BOTTOM_VALUE[SUM_W-1:0];
+
+  // Distances from the decision thresholds
+  wire [CRX_DEM_MAG_W-1:0] value_abs = d0_value[CRX_SYM_W-1] ? -d0_value : d0_value;
+  wire value_outer = value_abs > TWO_L;
+  wire [CRX_DEM_MAG_W-1:0] sign_mag_d0 = value_outer ? {value_abs[CRX_DEM_MAG_W-2:0], 1'b0} - TWO_L
+      : value_abs;
+  wire [CRX_DEM_MAG_W-1:0] amp_diff_d0 = value_outer ? value_abs - TWO_L : TWO_L - value_abs;
+
+  reg [CRX_DEM_MAG_W-1:0] d1_sign_mag;
+  reg d1_sign_neg;
+  reg [CRX_DEM_MAG_W-1:0] d1_amp_mag;
+  reg d1_amp_neg;
+
+  always @(posedge clk) begin
+    if (d0_valid) begin
+      d1_sign_mag <= sign_mag_d0;
+      d1_sign_neg <= d0_value[CRX_SYM_W-1];
+      d1_amp_mag  <= amp_diff_d0;
+      d1_amp_neg  <= value_outer;
+    end
+  end
+
+  // Scale
+  reg [CRX_DEM_PROD_W-1:0] d2_sign_prod;
+  reg d2_sign_neg;
+  reg [CRX_DEM_PROD_W-1:0] d2_amp_prod;
+  reg d2_amp_neg;
+
+  always @(posedge clk) begin
+    if (d1_valid) begin
+      d2_sign_prod <= d1_sign_mag * d1_scale;
+      d2_sign_neg  <= d1_sign_neg;
+      d2_amp_prod  <= d1_amp_mag * d1_scale;
+      d2_amp_neg   <= d1_amp_neg;
+    end
+  end
+
+  // Round half away from zero and clamp the magnitude at 31
+  wire [CRX_DEM_PROD_W-1:0] sign_quot = d2_sign_prod >> d2_shift;
+  wire [CRX_DEM_PROD_W-1:0] amp_quot = d2_amp_prod >> d2_shift;
+  wire [QUOT_W-1:0] sign_quot_sat = (sign_quot > {{(CRX_DEM_PROD_W - QUOT_W) {1'b0}}, QUOT_TOP})
+      ? QUOT_TOP : sign_quot[QUOT_W-1:0];
+  wire [QUOT_W-1:0] amp_quot_sat = (amp_quot > {{(CRX_DEM_PROD_W - QUOT_W) {1'b0}}, QUOT_TOP})
+      ? QUOT_TOP : amp_quot[QUOT_W-1:0];
+  wire signed [SUM_W-1:0] sign_mag_d2 = {2'b00, sign_quot_sat[QUOT_W-1:1] + sign_quot_sat[0]};
+  wire signed [SUM_W-1:0] amp_mag_d2 = {2'b00, amp_quot_sat[QUOT_W-1:1] + amp_quot_sat[0]};
+
+  // Apply the sign, add the prior on the amplitude bit and saturate to +-15
+  wire signed [SUM_W-1:0] sign_value = d2_sign_neg ? -sign_mag_d2 : sign_mag_d2;
+  wire signed [SUM_W-1:0] amp_value = (d2_amp_neg ? -amp_mag_d2 : amp_mag_d2) + $signed(
+      {{(SUM_W - CRX_DEM_PRIOR_W) {1'b0}}, d2_prior}
+  );
+  wire [CRX_LLR_W-1:0] sign_sat = (sign_value > LLR_TOP) ? LLR_TOP[CRX_LLR_W-1:0]
+      : (sign_value < LLR_BOTTOM) ? LLR_BOTTOM[CRX_LLR_W-1:0] : sign_value[CRX_LLR_W-1:0];
+  wire [CRX_LLR_W-1:0] amp_sat = (amp_value > LLR_TOP) ? LLR_TOP[CRX_LLR_W-1:0]
+      : (amp_value < LLR_BOTTOM) ? LLR_BOTTOM[CRX_LLR_W-1:0] : amp_value[CRX_LLR_W-1:0];
+
+  always @(posedge clk) begin
+    if (d2_valid) begin
+      d3_llr_sign <= sign_sat;
+      d3_llr_amp  <= amp_sat;
+    end
+  end
+
+endmodule
