@@ -81,7 +81,9 @@ Bits not listed read as zero and are ignored on write.
    * - 0x00C
      - INPUT
      - RW
-     - 15..0 LOS_THRESH (256), 22..16 SAT_LIMIT (4)
+     - 15..0 LOS_THRESH, word power below which loss of signal is flagged
+       (320), 22..16 SAT_LIMIT, saturated samples a word may hold unflagged
+       (4)
    * - 0x010
      - FREQ_INIT
      - RW
@@ -89,15 +91,18 @@ Bits not listed read as zero and are ignored on write.
    * - 0x014
      - FREQ_LOOP
      - RW
-     - 3..0 FREQ_GAIN (5), 7..4 SLOPE_GAIN (4), 31..16 FD_THRESH (64)
+     - 3..0 FREQ_GAIN, right shift of the detector term (5), 7..4
+       SLOPE_GAIN, right shift of the slope term (4), 31..16 FD_THRESH,
+       detector magnitude below which the loop holds (64)
    * - 0x018
      - PHASE
      - RW
-     - 7..0 BPS_LIMIT (64)
+     - 7..0 BPS_LIMIT, outlier ratio to the running mean in 1/32 (64)
    * - 0x01C
      - PILOT
      - RW
-     - 7..0 LANE_MARGIN (32), 9..8 SLIP_CONFIRM (2), 15..12 LOSS_LIMIT (4).
+     - 7..0 LANE_MARGIN, pilot-lane margin in 1/64 (32), 9..8 SLIP_CONFIRM
+       (2), 15..12 LOSS_LIMIT (4).
        A SLIP_CONFIRM or LOSS_LIMIT written as 0 is stored as 1
    * - 0x020
      - ACQ_WORDS

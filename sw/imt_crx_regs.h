@@ -157,7 +157,7 @@
 
 /* Reset values */
 #define CRX_CTRL_RESET            0x00000000u
-#define CRX_INPUT_RESET           0x00040100u
+#define CRX_INPUT_RESET           0x00040140u
 #define CRX_FREQ_INIT_RESET       0x00000000u
 #define CRX_FREQ_LOOP_RESET       0x00400045u
 #define CRX_PHASE_RESET           0x00000040u

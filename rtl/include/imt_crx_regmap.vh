@@ -106,7 +106,7 @@ localparam integer CRX_IRQ_BITS = 5;
 
 // Reset values
 localparam [31:0] CRX_ID_VALUE = 32'h4352_5801;
-localparam [15:0] CRX_LOS_THRESH_DEFAULT = 16'd256;
+localparam [15:0] CRX_LOS_THRESH_DEFAULT = 16'd320;
 localparam [6:0] CRX_SAT_LIMIT_DEFAULT = 7'd4;
 localparam [23:0] CRX_FREQ_INIT_DEFAULT = 24'd0;
 localparam [3:0] CRX_FREQ_GAIN_DEFAULT = 4'd5;
