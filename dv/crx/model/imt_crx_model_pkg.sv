@@ -1,0 +1,11 @@
+// Receiver reference model package
+
+package imt_crx_model_pkg;
+  `include "imt_crx_params.vh"
+  `include "imt_crx_conv.sv"
+  `include "imt_crx_cfg.sv"
+  `include "imt_crx_words.sv"
+  `include "imt_crx_in_model.sv"
+  `include "imt_crx_fir_model.sv"
+  `include "imt_crx_model.sv"
+endpackage

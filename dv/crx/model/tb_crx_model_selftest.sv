@@ -1,0 +1,278 @@
+// Reference model self-test
+
+module tb_crx_model_selftest;
+  import imt_crx_model_pkg::*;
+
+  localparam int PILOT_LANE = 7;
+  localparam int AMP = 16;
+  localparam int BIT_RING = 1 << 16;
+  localparam int OFFSET_RANGE = 100;
+
+  // Simple DP-16QAM source with PRBS pilots at two samples per symbol
+  class selftest_source;
+    imt_crx_prbs prbs_x;
+    imt_crx_prbs prbs_y;
+    real         angle;
+    real         freq;
+    real         sigma;
+    int          rand_state;
+    longint      symbol_count;
+    longint      data_count;
+    bit [7:0]    data_bits[BIT_RING];
+    real         sym_i[2][6];
+    real         sym_q[2][6];
+    real         phase;
+
+    function new(real angle_value, real freq_value, real sigma_value, int seed);
+      prbs_x = new(0, 7'h5b);
+      prbs_y = new(1, 7'h2e);
+      angle = angle_value;
+      freq = freq_value;
+      sigma = sigma_value;
+      rand_state = seed;
+      symbol_count = 0;
+      data_count = 0;
+      phase = 0.0;
+      for (int p = 0; p < 2; p++)
+        for (int k = 0; k < 6; k++) begin
+          sym_i[p][k] = 0.0;
+          sym_q[p][k] = 0.0;
+        end
+    endfunction
+
+    function int next_random();
+      rand_state = rand_state * 1103515245 + 12345;
+      return (rand_state >>> 8) & 32'h7fffff;
+    endfunction
+
+    function real uniform();
+      return (real'(next_random()) + 0.5) / 8388608.0;
+    endfunction
+
+    function real gauss();
+      return $sqrt(-2.0 * $ln(uniform())) * $cos(6.283185307179586 * uniform());
+    endfunction
+
+    // Append the next symbol time to the lookahead of both polarizations
+    function void next_symbol();
+      int lane;
+      int level_i;
+      int level_q;
+      bit [7:0] bits;
+      bit [1:0] pilot;
+      lane = int'(symbol_count % CRX_SYMS);
+      for (int p = 0; p < 2; p++)
+        for (int k = 0; k < 5; k++) begin
+          sym_i[p][k] = sym_i[p][k+1];
+          sym_q[p][k] = sym_q[p][k+1];
+        end
+      if (lane == PILOT_LANE) begin
+        pilot = prbs_x.next_pilot();
+        sym_i[0][5] = pilot[0] ? -3.0 : 3.0;
+        sym_q[0][5] = pilot[1] ? -3.0 : 3.0;
+        pilot = prbs_y.next_pilot();
+        sym_i[1][5] = pilot[0] ? -3.0 : 3.0;
+        sym_q[1][5] = pilot[1] ? -3.0 : 3.0;
+      end else begin
+        bits = 8'(next_random());
+        data_bits[data_count % BIT_RING] = bits;
+        data_count++;
+        crx_map_16qam(bits[3:0], level_i, level_q);
+        sym_i[0][5] = level_i;
+        sym_q[0][5] = level_q;
+        crx_map_16qam(bits[7:4], level_i, level_q);
+        sym_i[1][5] = level_i;
+        sym_q[1][5] = level_q;
+      end
+      symbol_count++;
+    endfunction
+
+    // Quantize one component to the input format
+    function bit [7:0] quantize(real value);
+      int code;
+      code = $rtoi(value + sigma * gauss() + 1000.5) - 1000;
+      if (code > 127) code = 127;
+      if (code < -128) code = -128;
+      return 8'(code);
+    endfunction
+
+    // Produce one input word of 42 samples per polarization
+    function void next_word(output bit [671:0] word_x, output bit [671:0] word_y);
+      real si[2];
+      real sq[2];
+      real ri[2];
+      real rq[2];
+      real c;
+      real s;
+      for (int j = 0; j < CRX_SYMS; j++) begin
+        next_symbol();
+        for (int half = 0; half < 2; half++) begin
+          // Pulse of a windowed half-sample interpolator, exact at the symbol instants
+          for (int p = 0; p < 2; p++) begin
+            if (half == 0) begin
+              si[p] = sym_i[p][2];
+              sq[p] = sym_q[p][2];
+            end else begin
+              si[p] = 0.6 * (sym_i[p][2] + sym_i[p][3]) - 0.13 * (sym_i[p][1] + sym_i[p][4])
+                      + 0.03 * (sym_i[p][0] + sym_i[p][5]);
+              sq[p] = 0.6 * (sym_q[p][2] + sym_q[p][3]) - 0.13 * (sym_q[p][1] + sym_q[p][4])
+                      + 0.03 * (sym_q[p][0] + sym_q[p][5]);
+            end
+          end
+
+          // Rotate the polarization, then offset the carrier
+          c = $cos(angle);
+          s = $sin(angle);
+          ri[0] = c * si[0] - s * si[1];
+          rq[0] = c * sq[0] - s * sq[1];
+          ri[1] = s * si[0] + c * si[1];
+          rq[1] = s * sq[0] + c * sq[1];
+          c = $cos(phase);
+          s = $sin(phase);
+          word_x[32*j+16*half+:8] = quantize(AMP * (c * ri[0] - s * rq[0]));
+          word_x[32*j+16*half+8+:8] = quantize(AMP * (s * ri[0] + c * rq[0]));
+          word_y[32*j+16*half+:8] = quantize(AMP * (c * ri[1] - s * rq[1]));
+          word_y[32*j+16*half+8+:8] = quantize(AMP * (s * ri[1] + c * rq[1]));
+          phase = phase + 3.141592653589793 * freq;
+          if (phase > 3.141592653589793) phase = phase - 6.283185307179586;
+        end
+      end
+    endfunction
+  endclass
+
+  imt_crx_model   model;
+  selftest_source source;
+  int             failures;
+  int             words;
+  int             lock_bound;
+  int             lock_word;
+  int             checked_words;
+  int             offset;
+  bit [799:0]     llr;
+  bit [7:0]       erase;
+  int unsigned    out_word;
+  int unsigned    expected_word;
+  bit [671:0]     word_x;
+  bit [671:0]     word_y;
+  longint         bit_errors;
+  int             erased_words;
+
+  // Hard decisions of one output word's 160 lanes, bit 1 for a negative LLR
+  function automatic bit [159:0] hard_bits(bit [799:0] value);
+    bit [159:0] bits;
+    for (int i = 0; i < CRX_LANES; i++) bits[i] = value[5*i+4];
+    return bits;
+  endfunction
+
+  // Transmitted bits of 20 data symbols starting at data symbol first
+  function automatic bit [159:0] sent_bits(longint first);
+    bit [159:0] bits;
+    for (int s = 0; s < CRX_DATA_SYMS; s++)
+      bits[8*s+:8] = source.data_bits[(first + s) % BIT_RING];
+    return bits;
+  endfunction
+
+  // Find the data-symbol offset of an output word within the search range
+  function automatic int find_offset(bit [159:0] bits, longint word_index);
+    longint first;
+    for (int d = -OFFSET_RANGE; d <= OFFSET_RANGE; d++) begin
+      first = word_index * CRX_DATA_SYMS + d;
+      if (first >= 0 && first + CRX_DATA_SYMS <= source.data_count && sent_bits(first) == bits)
+        return d;
+    end
+    return OFFSET_RANGE + 1;
+  endfunction
+
+  initial begin
+    real    angle;
+    real    freq;
+    real    sigma;
+    int     seed;
+    longint start_time;
+    longint stop_time;
+
+    if (!$value$plusargs("words=%d", words)) words = 12000;
+    if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    angle = 0.2;
+    freq = 2.0e-4;
+    sigma = 1.5;
+    failures = 0;
+    lock_word = -1;
+    checked_words = 0;
+    offset = OFFSET_RANGE + 1;
+    bit_errors = 0;
+    erased_words = 0;
+    expected_word = 0;
+
+    $display("selftest: %0d words, rotation %0.2f rad, offset %0.1e cycles per sample, sigma %0.1f",
+             words, angle, freq / 2.0, sigma);
+    model = new();
+    source = new(angle, freq, sigma, seed);
+    model.reset_registers();
+    model.reset_datapath();
+    start_time = $time;
+
+    for (int w = 0; w < words; w++) begin
+      source.next_word(word_x, word_y);
+      model.push_word(word_x, word_y);
+      if (model.locked() && lock_word < 0) begin
+        lock_word = w;
+        $display("selftest: locked after word %0d", w);
+      end
+      while (model.outputs_ready() > 0) begin
+        model.pop_output(llr, erase, out_word);
+        if (out_word != expected_word) begin
+          $error("output word %0d where %0d was expected", out_word, expected_word);
+          failures++;
+        end
+        expected_word = out_word + 1;
+
+        // Check every word released well after lock
+        if (lock_word >= 0 && int'(out_word) > lock_word + 8) begin
+          if (erase != 0) begin
+            erased_words++;
+            if (erased_words <= 5) $error("output word %0d erased (flags %b) while locked", out_word, erase);
+            failures++;
+          end else if (offset > OFFSET_RANGE) begin
+            offset = find_offset(hard_bits(llr), out_word);
+            if (offset > OFFSET_RANGE) begin
+              $error("output word %0d matches no transmitted data near its index", out_word);
+              failures++;
+            end else $display("selftest: output data symbol offset %0d", offset);
+          end else begin
+            bit [159:0] diff;
+            diff = hard_bits(llr) ^ sent_bits(longint'(out_word) * CRX_DATA_SYMS + offset);
+            if (diff != 0) begin
+              bit_errors += $countones(diff);
+              if (bit_errors < 20) $error("output word %0d has %0d bit errors", out_word, $countones(diff));
+              failures++;
+            end
+            checked_words++;
+          end
+        end
+      end
+      if (w % 2000 == 1999) $display("selftest: word %0d, locked %0d, checked %0d", w + 1, model.locked(), checked_words);
+    end
+    stop_time = $time;
+
+    // Final checks
+    if (lock_word < 0 || lock_word > lock_bound) begin
+      $error("lock at word %0d, bound %0d", lock_word, lock_bound);
+      failures++;
+    end
+    if (expected_word != words - 5) begin
+      $error("%0d output words for %0d input words", expected_word, words);
+      failures++;
+    end
+    if (checked_words < (words - lock_bound) / 2) begin
+      $error("only %0d words checked", checked_words);
+      failures++;
+    end
+    $display("selftest: lock word %0d, %0d words checked, %0d bit errors, %0d erased words",
+             lock_word, checked_words, bit_errors, erased_words);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d failures)", failures);
+    $finish;
+  end
+endmodule
