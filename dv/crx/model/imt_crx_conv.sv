@@ -80,3 +80,76 @@ function automatic longint crx_sat_long(longint value, longint limit);
   if (value < -limit) return -limit;
   return value;
 endfunction
+
+// Divide by 2^shift and round halves away from zero
+function automatic longint crx_rnd(longint value, int shift);
+  if (shift == 0) return value;
+  return (value + (longint'(1) << (shift - 1)) - (value < 0 ? 1 : 0)) >>> shift;
+endfunction
+
+function automatic int crx_rnd_int(int value, int shift);
+  if (shift == 0) return value;
+  return (value + (1 << (shift - 1)) - (value < 0 ? 1 : 0)) >>> shift;
+endfunction
+
+// Round a real to the nearest integer, halves away from zero
+function automatic int crx_round(real value);
+  if (value >= 0.0) return $rtoi(value + 0.5);
+  return -$rtoi(0.5 - value);
+endfunction
+
+// Wrap to an n-bit two's complement value
+function automatic int crx_wrap(longint value, int bits);
+  longint modulus;
+  longint result;
+  modulus = longint'(1) << bits;
+  result = value % modulus;
+  if (result < 0) result += modulus;
+  if (result >= modulus / 2) result -= modulus;
+  return int'(result);
+endfunction
+
+// Phase tables shared by the frequency unit and the phase search
+class imt_crx_tables;
+  static int sine[257];
+  static bit built = 0;
+
+  static function void build();
+    if (built) return;
+    for (int k = 0; k <= 256; k++) sine[k] = crx_round(2048.0 * $sin(2.0 * 3.141592653589793 * k / 1024.0));
+    built = 1;
+  endfunction
+
+  // Cosine and sine of a 10-bit table phase
+  static function void cos_sin(int phase, output int c, output int s);
+    int k;
+    k = phase & 255;
+    case ((phase >> 8) & 3)
+      0: begin
+        c = sine[256-k];
+        s = sine[k];
+      end
+      1: begin
+        c = -sine[k];
+        s = sine[256-k];
+      end
+      2: begin
+        c = -sine[256-k];
+        s = -sine[k];
+      end
+      default: begin
+        c = sine[k];
+        s = -sine[256-k];
+      end
+    endcase
+  endfunction
+
+  // Derotate a symbol by exp(-i 2 pi phase / 1024)
+  static function void derot(int in_i, int in_q, int phase, output int out_i, output int out_q);
+    int c;
+    int s;
+    cos_sin(phase, c, s);
+    out_i = crx_sat(crx_rnd_int(in_i * c + in_q * s, 11), CRX_SYM_MAX);
+    out_q = crx_sat(crx_rnd_int(in_q * c - in_i * s, 11), CRX_SYM_MAX);
+  endfunction
+endclass

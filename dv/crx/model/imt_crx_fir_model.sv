@@ -18,16 +18,17 @@ class imt_crx_fir_model;
     tap_i[CRX_F_YY*CRX_TAPS+CRX_TAP_CENTER] = CRX_TAP_ONE;
   endfunction
 
-  // Round and saturate one accumulated component
-  static function int scale(longint sum);
-    longint value;
-    value = (sum + (longint'(1) << (CRX_FIR_SHIFT - 1))) >>> CRX_FIR_SHIFT;
-    return int'(crx_sat_long(value, CRX_SYM_MAX));
+  // Round half away from zero and saturate one sum
+  static function int scale(int sum);
+    int value;
+    if (sum >= 0) value = (sum + (1 << (CRX_FIR_SHIFT - 1))) >>> CRX_FIR_SHIFT;
+    else value = -(((1 << (CRX_FIR_SHIFT - 1)) - sum) >>> CRX_FIR_SHIFT);
+    return crx_sat(value, CRX_SYM_MAX);
   endfunction
 
   // Filter one extended word into 21 symbols per polarization
   function void process(const ref crx_ext_word_t ext, ref crx_sym_word_t out);
-    longint acc_xi, acc_xq, acc_yi, acc_yq;
+    int acc_xi, acc_xq, acc_yi, acc_yq;
     int s;
     int base_xx, base_xy, base_yx, base_yy;
     base_xx = CRX_F_XX * CRX_TAPS;

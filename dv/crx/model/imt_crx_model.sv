@@ -2,58 +2,133 @@
 
 class imt_crx_model;
   localparam int OUT_RING = 64;
+  localparam int RING = 8;
 
-  imt_crx_in_model  in_unit;
-  imt_crx_fir_model fir_unit;
+  imt_crx_in_model    in_unit;
+  imt_crx_fir_model   fir_unit;
+  imt_crx_nco_model   nco_unit;
+  imt_crx_bps_model   bps_unit;
+  imt_crx_pilot_model pilot_unit;
+  imt_crx_acq_model   acq_unit;
+  imt_crx_adapt_model adapt_unit;
+  imt_crx_demap_model demap_unit;
+  imt_crx_regs_model  regs_unit;
 
-  // Committed settings per commit interval, index (word >> 6) mod 4
-  crx_cfg_t         pending;
-  crx_cfg_t         epoch_cfg[4];
-
-  // Word records
-  crx_ext_word_t    ext_word;
-  crx_sym_word_t    fir_word;
+  // Word records, and the data a release needs, index word mod RING
+  crx_ext_word_t      ext_word;
+  crx_sym_word_t      nco_word;
+  crx_sym_word_t      bps_word;
+  crx_sym_word_t      fir_ring[RING];
+  crx_sym_word_t      bps_ring[RING];
+  int                 phase_ring[RING][CRX_GRAD_LANES];
+  int                 u_ring[RING][2];
+  int                 grad_phase[CRX_GRAD_LANES];
 
   // Output ring
   bit [CRX_LLR_BUS_W-1:0] out_llr[OUT_RING];
   bit [CRX_ERASE_GROUPS-1:0] out_erase[OUT_RING];
-  int unsigned      out_index[OUT_RING];
-  int               out_head;
-  int               out_count;
+  int unsigned        out_index[OUT_RING];
+  int                 out_head;
+  int                 out_count;
 
-  int               words_pushed;
+  int                 words_pushed;
 
   function new();
     in_unit = new();
     fir_unit = new();
+    nco_unit = new();
+    bps_unit = new();
+    pilot_unit = new();
+    acq_unit = new();
+    adapt_unit = new();
+    demap_unit = new();
+    regs_unit = new();
     reset_registers();
     reset_datapath();
   endfunction
 
+  // crx_rst_n pulse; output words not yet popped are lost with the pipeline
   function void reset_datapath();
     in_unit.reset();
     fir_unit.init_taps();
+    nco_unit.reset();
+    bps_unit.reset();
+    pilot_unit.reset();
+    acq_unit.reset();
+    adapt_unit.reset();
+    demap_unit.reset();
+    regs_unit.reset_datapath();
+    copy_taps();
     out_head = 0;
     out_count = 0;
     words_pushed = 0;
   endfunction
 
+  // presetn pulse
   function void reset_registers();
+    regs_unit.reset();
+    if (words_pushed == 0) regs_unit.follow_pending();
   endfunction
 
+  // APB write between the words already pushed and the next one
   function void write_register(bit [11:0] addr, bit [31:0] data);
+    regs_unit.write(addr, data);
+    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
   endfunction
 
+  // pslverr of a write: TAP_LOAD assumed set for CMD, an index in range for TAP_INDEX
   function bit write_is_error(bit [11:0] addr);
-    return 0;
+    bit [31:0] data;
+    data = {addr[11:2], 2'b00} == 12'h008 ? 32'h2 : 32'h0;
+    return regs_unit.write_is_error(addr, data);
   endfunction
 
+  function bit write_is_error_data(bit [11:0] addr, bit [31:0] data);
+    return regs_unit.write_is_error(addr, data);
+  endfunction
+
+  function bit read_is_error(bit [11:0] addr);
+    return regs_unit.read_is_error(addr);
+  endfunction
+
+  // Expected read value at a quiet point of the stream
   function bit [31:0] read_register(bit [11:0] addr);
-    return 0;
+    bit [31:0] data;
+    int index;
+    data = 0;
+    if (regs_unit.read_is_error(addr)) return 0;
+    case ({addr[11:2], 2'b00})
+      12'h034: begin
+        index = regs_unit.tap_index;
+        data = imt_crx_regs_model::tap_word(adapt_unit.tap_i[index], adapt_unit.tap_q[index]);
+      end
+      12'h040: begin
+        data[1:0] = 2'(acq_unit.state);
+        data[2] = acq_unit.locked();
+        data[3] = pilot_unit.swap;
+        data[5:4] = 2'(pilot_unit.skew);
+      end
+      12'h044: begin
+        data[4:0] = 5'(pilot_unit.lane[0]);
+        data[12:8] = 5'(pilot_unit.lane[1]);
+        data[17:16] = 2'(pilot_unit.rot_status[0]);
+        data[19:18] = 2'(pilot_unit.rot_status[1]);
+        data[20] = pilot_unit.poly_status[0][0];
+        data[21] = pilot_unit.poly_status[1][0];
+      end
+      12'h048: data = 32'(nco_unit.freq);
+      12'h04C: data = {16'(demap_unit.noise_y), 16'(demap_unit.noise_x)};
+      default: data = regs_unit.read(addr);
+    endcase
+    return data;
+  endfunction
+
+  function bit irq();
+    return regs_unit.irq();
   endfunction
 
   function bit locked();
-    return 0;
+    return acq_unit.locked();
   endfunction
 
   function int outputs_ready();
@@ -75,20 +150,90 @@ class imt_crx_model;
     out_count--;
   endfunction
 
+  function void copy_taps();
+    fir_unit.tap_i = adapt_unit.tap_i;
+    fir_unit.tap_q = adapt_unit.tap_q;
+  endfunction
+
   // Accept one input word and run every stage it reaches
   function void push_word(bit [671:0] x, bit [671:0] y);
-    int w;
-    w = words_pushed;
-    if (w == 0) epoch_cfg[0] = pending;
-    in_unit.process(x, y, epoch_cfg[(w>>6)&3], ext_word);
-    fir_unit.process(ext_word, fir_word);
+    int n;
+    int slot;
+    n = words_pushed;
+    regs_unit.word_seen();
 
-    // Commit the pending settings at the last word of an interval
-    if ((w & (CRX_COMMIT_WORDS - 1)) == CRX_COMMIT_WORDS - 1) begin
-      epoch_cfg[((w>>6)+1)&3] = pending;
-      pending.restart = 0;
-      pending.tap_load = 0;
+    // Input unit and equalizer
+    in_unit.process(x, y, regs_unit.committed, ext_word);
+    regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, ext_word.sat_count);
+    if (ext_word.flags[CRX_WFLAG_LOS]) begin
+      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, 1);
+      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOS] = 1;
     end
+    if (ext_word.flags[CRX_WFLAG_SAT]) regs_unit.irq_status[imt_crx_regs_model::IRQ_SAT] = 1;
+    adapt_unit.store_samples(n, ext_word);
+    slot = n & (RING - 1);
+    fir_unit.process(ext_word, fir_ring[slot]);
+
+    // Frequency and phase search
+    nco_unit.process(fir_ring[slot], n, regs_unit.committed, nco_word, grad_phase);
+    phase_ring[slot] = grad_phase;
+    if (bps_unit.push(nco_word, n, regs_unit.committed, bps_word)) begin
+      slot = (n - 1) & (RING - 1);
+      bps_ring[slot] = bps_word;
+      u_ring[slot][0] = bps_unit.u_x;
+      u_ring[slot][1] = bps_unit.u_y;
+      if (pilot_unit.push(bps_word, bps_unit.outlier_x, bps_unit.outlier_y, acq_unit.state, regs_unit.committed))
+        release_word(n - 1 - CRX_PILOT_DELAY);
+    end
+
+    // Taps for the next word, then the commit at a tag-63 word
+    adapt_unit.update(n + 1, regs_unit.committed);
+    copy_taps();
+    regs_unit.word_done(n & 16'hffff);
     words_pushed++;
+  endfunction
+
+  // Release of word w by the pilot unit and everything that hangs on it
+  function void release_word(int w);
+    int slot;
+    int state;
+    int index;
+    slot = w & (RING - 1);
+    state = acq_unit.state;
+    adapt_unit.release_word(w, state, fir_ring[slot], phase_ring[slot], bps_ring[slot], u_ring[slot][0],
+                            u_ring[slot][1], pilot_unit.fb_quad, pilot_unit.fb_dd, pilot_unit.fb_lane,
+                            pilot_unit.fb_pilot, regs_unit.committed);
+    nco_unit.release_word(w, u_ring[slot][0], u_ring[slot][1], pilot_unit.fb_quad[0], pilot_unit.fb_quad[1],
+                          state == CRX_ST_LOCKED);
+
+    // Acquisition decisions of word w
+    acq_unit.release_word(w, pilot_unit.ev_flags, pilot_unit.ev_lane_ok, pilot_unit.ev_sync_ok, pilot_unit.ev_singular,
+                          pilot_unit.ev_disagree, pilot_unit.ev_slip, regs_unit.committed);
+    adapt_unit.request(w, acq_unit.reinit_all, acq_unit.reinit_y);
+    if (acq_unit.freq_reload) nco_unit.reload(w);
+    if (acq_unit.restart) pilot_unit.restart();
+
+    // Events
+    if (pilot_unit.ev_slip) begin
+      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, 1);
+      regs_unit.irq_status[imt_crx_regs_model::IRQ_SLIP] = 1;
+    end
+    if (pilot_unit.ev_disagree) regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, 1);
+    if (acq_unit.lock_gain) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_GAIN] = 1;
+    if (acq_unit.lock_loss) begin
+      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, 1);
+      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_LOSS] = 1;
+    end
+
+    // Demapper and output
+    demap_unit.process(pilot_unit.rel_word, pilot_unit.rel_lane, pilot_unit.rel_erase, regs_unit.committed);
+    if (out_count == OUT_RING) $error("model: more than %0d output words waiting", OUT_RING);
+    index = (out_head + out_count) % OUT_RING;
+    out_llr[index] = demap_unit.llr;
+    out_erase[index] = demap_unit.erase;
+    out_index[index] = w;
+    out_count++;
+    regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
+    if (demap_unit.erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
   endfunction
 endclass

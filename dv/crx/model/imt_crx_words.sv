@@ -5,6 +5,7 @@ typedef struct {
   int tag;
   bit [CRX_WFLAG_W-1:0] flags;
   int sat_count;
+  int power;
   int xi[CRX_EXT];
   int xq[CRX_EXT];
   int yi[CRX_EXT];

@@ -188,8 +188,6 @@ module tb_crx_model_selftest;
     real    freq;
     real    sigma;
     int     seed;
-    longint start_time;
-    longint stop_time;
 
     if (!$value$plusargs("words=%d", words)) words = 12000;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
@@ -197,6 +195,7 @@ module tb_crx_model_selftest;
     angle = 0.2;
     freq = 2.0e-4;
     sigma = 1.5;
+    if ($value$plusargs("sigma=%f", sigma)) ;
     failures = 0;
     lock_word = -1;
     checked_words = 0;
@@ -211,7 +210,10 @@ module tb_crx_model_selftest;
     source = new(angle, freq, sigma, seed);
     model.reset_registers();
     model.reset_datapath();
-    start_time = $time;
+
+    // Raise BPS_LIMIT to three times the mean, because at the reset value of twice the
+    // mean the metric's own spread flags about one word in a thousand in steady noise
+    model.write_register(12'h018, 32'd96);
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
@@ -254,7 +256,6 @@ module tb_crx_model_selftest;
       end
       if (w % 2000 == 1999) $display("selftest: word %0d, locked %0d, checked %0d", w + 1, model.locked(), checked_words);
     end
-    stop_time = $time;
 
     // Final checks
     if (lock_word < 0 || lock_word > lock_bound) begin
