@@ -76,11 +76,13 @@ printf '%s\n' "${libs[@]}" > "$out_dir/libs.txt"
 # The memory limit is raised to 8,192 bits because the working-block banks are
 # register arrays by design (16 entries of up to 384 bits). Arrays past 4,096
 # bits that belong in SRAM are already mapped to macros by the RAM wrapper.
+# SYNTH_MEMORY_LIMIT raises it further for a block whose word-indexed delay
+# memories are register arrays by design, such as the receiver's adaptation.
 {
   echo "set_thread_count $threads"
   echo "read_liberty {${libs[*]}}"
   echo "set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}"
-  echo "set_memory_limit 8192"
+  echo "set_memory_limit ${SYNTH_MEMORY_LIMIT:-8192}"
   echo "set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}"
   printf 'read_rtl -top %s' "$top"
   for dir in "${include_dirs[@]}"; do printf ' -include %s' "$dir"; done
