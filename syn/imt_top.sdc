@@ -44,10 +44,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
 # Cut the reset pins at the synchronizers
-# The three reset pins are asynchronous to clk and reach only the first flop
+# The reset pins are asynchronous to clk and reach only the first flop
 # of their synchronizer, which resolves metastability in its second flop.
 # The synchronized resets are timed as ordinary paths to the reset pins.
-set async_reset_ports [get_ports -quiet {presetn rx_rst_n tx_rst_n}]
+set async_reset_ports [get_ports -quiet {presetn rx_rst_n tx_rst_n crx_rst_n}]
 if {[llength $async_reset_ports] > 0} {
   set_false_path -from $async_reset_ports
 }
