@@ -1,7 +1,8 @@
 // Receiver top-level assertions
 
 module imt_crx_top_checker #(
-    parameter int LATENCY = 40
+    parameter int LATENCY   = 30,
+    parameter int LOCK_LEAD = 6
 ) (
     input logic         clk,
     input logic         presetn,
@@ -79,10 +80,11 @@ module imt_crx_top_checker #(
   assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
       crx_out_valid |-> !$isunknown(crx_out_llr) && !$isunknown(crx_out_erase));
 
-  // Words released while unlocked are wholly erased, with every LLR zero
+  // A word released by the pilot unit while unlocked is wholly erased with every LLR zero; it reaches the port
+  // LOCK_LEAD cycles after its release, when crx_lock may already show a later word's state
   a_unlocked_erased :
   assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      crx_out_valid && !crx_lock |-> crx_out_erase == 8'hff && crx_out_llr == '0);
+      crx_out_valid && $past(crx_lock, LOCK_LEAD) !== 1'b1 |-> crx_out_erase == 8'hff && crx_out_llr == '0);
 
   a_llr_range :
   assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
@@ -111,10 +113,10 @@ module imt_crx_top_checker #(
 
   // Coverage of the release line
   c_out_unlocked :
-  cover property (@(posedge clk) disable iff (hold) crx_out_valid && !crx_lock);
+  cover property (@(posedge clk) disable iff (hold) crx_out_valid && !$past(crx_lock, LOCK_LEAD));
 
   c_out_locked :
-  cover property (@(posedge clk) disable iff (hold) crx_out_valid && crx_lock);
+  cover property (@(posedge clk) disable iff (hold) crx_out_valid && $past(crx_lock, LOCK_LEAD));
 
   c_out_partly_erased :
   cover property (@(posedge clk) disable iff (hold) crx_out_valid && crx_lock && crx_out_erase != 8'h00 &&
@@ -122,11 +124,15 @@ module imt_crx_top_checker #(
 endmodule
 
 `ifndef CRX_TOP_LATENCY
-`define CRX_TOP_LATENCY 40
+`define CRX_TOP_LATENCY 30
+`endif
+`ifndef CRX_TOP_LOCK_LEAD
+`define CRX_TOP_LOCK_LEAD 6
 `endif
 
 bind imt_crx_top imt_crx_top_checker #(
-    .LATENCY(`CRX_TOP_LATENCY)
+    .LATENCY  (`CRX_TOP_LATENCY),
+    .LOCK_LEAD(`CRX_TOP_LOCK_LEAD)
 ) u_imt_crx_top_checker (
     .clk          (clk),
     .presetn      (presetn),

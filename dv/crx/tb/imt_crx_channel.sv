@@ -361,6 +361,12 @@ class imt_crx_channel;
     while (symbols_made < pulse_taps + 4) make_symbol();
   endfunction
 
+  // Change the noise level from the next word on
+  function void set_esn0(int esn0_cdb);
+    cfg.esn0_cdb = esn0_cdb;
+    noise_sigma = cfg.noise_on ? $sqrt(10.0 / (10.0 ** (cfg.esn0_cdb / 1000.0))) : 0.0;
+  endfunction
+
   function void add_event(imt_crx_channel_event event_item);
     events.push_back(event_item);
   endfunction

@@ -21,6 +21,16 @@ class imt_crx_env;
   int                 words_to_send;
   int                 watchdog = 2000000;
 
+  // Words reach the model in the cycle they are on the input unit's output, where register commits see them
+  int                 in_unit_delay = 3;
+  imt_crx_word        to_push[$];
+  int                 push_cycle[$];
+  int                 pushed;
+
+  // crx_lock as it was when each output word was released by the pilot unit
+  int                 lock_lead = 6;
+  bit                 lock_history[$];
+
   // Reset pins and the two-flop view of each domain
   bit                 pin_low[2];
   bit                 sampled[2][3];
@@ -172,6 +182,9 @@ class imt_crx_env;
     // Resets reach the model as the domain enters them
     if (entered_reset[PRESET]) model.reset_registers();
     if (entered_reset[DATAPATH]) begin
+      to_push.delete();
+      push_cycle.delete();
+      pushed = 0;
       model.reset_datapath();
       sb.datapath_reset();
       main_llr.delete();
@@ -181,11 +194,19 @@ class imt_crx_env;
     end
     if (!running[PRESET] && vif.mon.pready === 1'b1) fail($sformatf("cycle %0d: pready high in register reset", cycle));
 
-    // Accepted input word first, then a write completing at the same edge
+    // Words on the input unit's output by this cycle go to the model before a write of this cycle
+    push_words(cycle);
+    lock_history.push_front(vif.mon.crx_lock === 1'b1);
+    if (lock_history.size() > lock_lead + 1) void'(lock_history.pop_back());
+
+    // Note the accepted input word
     if (vif.mon.crx_in_valid === 1'b1) begin
       if (running[DATAPATH]) begin
         crx_word_event_e word_event;
         sb.accepted(drv.on_bus, cycle);
+        to_push.push_back(drv.on_bus);
+        push_cycle.push_back(cycle + in_unit_delay);
+        if (cycle == run_start[DATAPATH]) cov.hit("word_first_cycle_after_crx_rst_n");
         word_event = channel_event_of.exists(drv.on_bus.channel_word) ? channel_event_of[drv.on_bus.channel_word] :
             CRX_WORD_EV_NONE;
         if (lock_before && !vif.mon.crx_lock) word_event = CRX_WORD_EV_LOCK_LOSS;
@@ -206,7 +227,7 @@ class imt_crx_env;
       if (cycle == run_start[DATAPATH]) cov.hit("access_first_cycle_after_crx_rst_n");
       if (r.write) begin
         bit want_error;
-        want_error = model.write_is_error(r.address);
+        want_error = model.write_is_error_data(r.address, r.data);
         if (r.error != want_error)
           fail($sformatf("cycle %0d: write of %03h got pslverr %0d, the model expects %0d", cycle, r.address, r.error,
                          want_error));
@@ -216,7 +237,7 @@ class imt_crx_env;
         bit [31:0] want;
         want = model.read_register(r.address);
         register_checks++;
-        if (r.read_data !== want || r.error) begin
+        if (r.read_data !== want || r.error !== model.read_is_error(r.address)) begin
           register_mismatches++;
           fail($sformatf("cycle %0d: read of %03h gave %08h (pslverr %0d), the model expects %08h", cycle, r.address,
                          r.read_data, r.error, want));
@@ -230,7 +251,7 @@ class imt_crx_env;
     if (vif.mon.crx_out_valid === 1'b1) begin
       if (!running[DATAPATH]) fail($sformatf("cycle %0d: output word during datapath reset", cycle));
       else begin
-        sb.output_word(vif.mon.crx_out_llr, vif.mon.crx_out_erase, vif.mon.crx_lock, cycle);
+        sb.output_word(vif.mon.crx_out_llr, vif.mon.crx_out_erase, lock_history[lock_history.size()-1], cycle);
         if (twin_vif != null) begin
           main_llr.push_back(vif.mon.crx_out_llr);
           main_erase.push_back(vif.mon.crx_out_erase);
@@ -274,6 +295,18 @@ class imt_crx_env;
       void'(main_llr.pop_front());
       void'(main_erase.pop_front());
       main_base++;
+    end
+  endfunction
+
+  // Push the words whose input-unit cycle has come; word 0 goes one cycle early, because a write in the cycle
+  // before word 0 reaches the input unit's output commits only at word 64
+  function void push_words(int now);
+    while (to_push.size() > 0 && (push_cycle[0] <= now || (pushed == 0 && push_cycle[0] <= now + 1))) begin
+      imt_crx_word word;
+      word = to_push.pop_front();
+      void'(push_cycle.pop_front());
+      model.push_word(word.x, word.y);
+      pushed++;
     end
   endfunction
 

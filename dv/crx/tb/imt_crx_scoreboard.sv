@@ -58,8 +58,10 @@ class imt_crx_scoreboard;
   int             step_flags[$];
   int             step_words[$];
   bit             check_step_erasure;
+  bit             verbose_steps;
 
-  // Bit errors of unerased bits after lock
+  // Bit errors of unerased bits after lock, from a channel word on
+  int             ber_from_word;
   real            ber_errors;
   longint         ber_bits;
 
@@ -76,10 +78,13 @@ class imt_crx_scoreboard;
     messages++;
   endfunction
 
-  // Quadrant error rate allowed for noise, 3 dB below the channel's Es/N0
+  // Quadrant error rate that noise may cause: theory 3 dB below the channel's Es/N0, and never below the
+  // receiver quality that the rule assumes, which finish() checks against the measured rate
+  real            quadrant_floor = 0.05;
+
   function void set_noise(real esn0_db, bit noise_on);
     quadrant_p = noise_on ? imt_crx_theory::quadrant_error(esn0_db - 3.0) : 0.0;
-    if (quadrant_p < 1e-4) quadrant_p = 1e-4;
+    if (quadrant_p < quadrant_floor) quadrant_p = quadrant_floor;
   endfunction
 
   function void datapath_reset();
@@ -92,7 +97,6 @@ class imt_crx_scoreboard;
   function void accepted(imt_crx_word word, int cycle);
     accept_cycle.push_back(cycle);
     accept_channel_word.push_back(word.channel_word);
-    model.push_word(word.x, word.y);
   endfunction
 
   static function int lane(bit [799:0] llr, int i);
@@ -142,13 +146,27 @@ class imt_crx_scoreboard;
       words_compared++;
       if (want_index != o || want_llr != llr || want_erase != erase) begin
         word_mismatches++;
-        fail($sformatf("output word %0d differs from the model's word %0d: flags %02h against %02h, %0d lanes differ",
-                       o, want_index, erase, want_erase, lanes_differing(llr, want_llr)));
+        fail($sformatf("output word %0d differs from the model's word %0d: flags %02h against %02h, %0d lanes differ%s",
+                       o, want_index, erase, want_erase, lanes_differing(llr, want_llr),
+                       word_mismatches <= 3 ? first_lanes(llr, want_llr) : ""));
       end
     end
 
     // Transmitted symbols
     if (o < accept_channel_word.size()) transmitted(llr, erase, lock, o, accept_channel_word[o]);
+  endfunction
+
+  // The first differing lanes as lane: seen/model
+  static function string first_lanes(bit [799:0] seen, bit [799:0] want);
+    string text;
+    int shown;
+    text = "";
+    for (int i = 0; i < CRX_LANES && shown < 8; i++)
+      if (seen[5*i+:5] != want[5*i+:5]) begin
+        text = {text, $sformatf(" %0d: %0d/%0d", i, lane(seen, i), lane(want, i))};
+        shown++;
+      end
+    return text;
   endfunction
 
   static function int lanes_differing(bit [799:0] a, bit [799:0] b);
@@ -270,6 +288,7 @@ class imt_crx_scoreboard;
         sign_q = lane(w.llr, 8 * s + 4 * p + 2);
         for (int b = 0; b < 4; b++) begin
           int v;
+          if (w.channel_word < ber_from_word) break;
           v = lane(w.llr, 8 * s + 4 * p + b);
           ber_bits++;
           if (v == 0) ber_errors += 0.5;
@@ -293,6 +312,9 @@ class imt_crx_scoreboard;
           first + 19 >= 20 * step_region[i] + ch.cfg.pilot_lane) begin
         step_flags[i] += $countones(w.erase);
         step_words[i]++;
+        if (verbose_steps)
+          $display("%s: step %0d region %0d: output word %0d (data %0d..%0d) flags %08b", name, i, step_region[i],
+                   w.index, first, first + 19, w.erase);
       end
     close_regions(0);
   endfunction
@@ -338,6 +360,9 @@ class imt_crx_scoreboard;
   function void finish();
     int limit;
     close_regions(1);
+    if (symbols_checked >= 4000 && real'(symbols_wrong) / symbols_checked > quadrant_floor)
+      fail($sformatf("%0d of %0d unerased symbols in a wrong quadrant, above the rate %0.3f the region rule assumes",
+                     symbols_wrong, symbols_checked, quadrant_floor));
     limit = imt_crx_theory::binomial_limit(step_total, quadrant_p, false_alarm);
     if (step_total > 0 && step_wrong >= limit)
       fail($sformatf("%0d of %0d unerased symbols after quarter-turn steps in a wrong quadrant (limit %0d)", step_wrong,

@@ -86,6 +86,7 @@ module tb_crx_top;
       $finish;
     end
     test.latency_required = `CRX_TOP_LATENCY;
+    test.lock_lead = `CRX_TOP_LOCK_LEAD;
     test.run();
   end
 endmodule

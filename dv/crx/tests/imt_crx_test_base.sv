@@ -7,15 +7,20 @@ class imt_crx_test;
   imt_crx_channel_cfg chan;
   imt_crx_env         env;
 
-  // Run settings that tests change in configure()
+  // Run settings that tests change in configure(); a test that expects lock runs span words after its first
+  // locked output word, or stops after acquire_limit words without one
   int                 words = 1500;
-  int                 cma_words = 256;
+  int                 span = 800;
+  int                 acquire_limit = 12000;
+  int                 lock_word = -1;
+  int                 cma_words = CRX_CMA_WORDS_DEFAULT;
   int                 gap_percent;
   int                 gap_max = 4;
   int                 twin_gap_percent = 20;
   bit                 expect_lock = 1;
   int                 status_every = 64;
   int                 latency_required = -1;
+  int                 lock_lead = 6;
   int                 min_twin_words = 100;
   real                ber_bound_db = -1.0;
   int                 required_slips = -1;
@@ -60,6 +65,10 @@ class imt_crx_test;
   virtual function void place();
   endfunction
 
+  // Events placed once the receiver has locked, relative to the next channel word
+  virtual function void after_lock(int next_word);
+  endfunction
+
   // Work in parallel with the traffic
   virtual task traffic();
   endtask
@@ -70,12 +79,14 @@ class imt_crx_test;
 
   task run();
     int plus;
+    bit [31:0] setting;
     if ($value$plusargs("words=%d", plus)) words = plus;
     configure();
     if ($value$plusargs("words=%d", plus)) words = plus;
     $display("test %s: %0d words, %s", name, words, chan.describe());
     env = new(vif, twin_vif, chan);
     env.sb.latency_required = latency_required;
+    env.lock_lead = lock_lead;
     env.words_to_send = words;
     env.drv.gap_percent = gap_percent;
     env.drv.gap_max = gap_max;
@@ -99,6 +110,8 @@ class imt_crx_test;
     env.wait_cycles(4);
     if (cma_words != CRX_CMA_WORDS_DEFAULT)
       env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(cma_words)});
+    if ($value$plusargs("freq_loop=%h", setting)) env.apb.write(CRX_REG_FREQ_LOOP, setting);
+    if ($value$plusargs("bps_limit=%d", setting)) env.apb.write(CRX_REG_PHASE, setting);
     start_cycle = env.cycle;
     start_time = $time;
     env.drv.enabled = 1;
@@ -108,7 +121,18 @@ class imt_crx_test;
       traffic();
       poll_status();
     join_none
-    while (env.ch.words_made < words || env.drv.words.size() > 0) env.wait_cycles(16);
+    if (expect_lock) begin
+      env.words_to_send = acquire_limit;
+      while (env.sb.words_locked == 0 && env.ch.words_made < acquire_limit) env.wait_cycles(1);
+      if (env.sb.words_locked > 0) begin
+        lock_word = env.accepted_words;
+        $display("%s: first locked output word at input word %0d", name, lock_word);
+        after_lock(env.ch.words_made);
+        env.words_to_send = env.ch.words_made + span;
+      end
+      words = env.words_to_send;
+    end
+    while (env.ch.words_made < env.words_to_send || env.drv.words.size() > 0) env.wait_cycles(16);
     stop_polling = 1;
     drain();
     final_registers();
@@ -141,9 +165,15 @@ class imt_crx_test;
   // Counters, status and settings against the model at the final quiet point
   task final_registers();
     bit [31:0] value;
+    bit [31:0] counts[CRX_COUNTERS];
     env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_SNAP);
     env.wait_cycles(2);
-    for (int n = 0; n < CRX_COUNTERS; n++) env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+    for (int n = 0; n < CRX_COUNTERS; n++) begin
+      env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+      counts[n] = value;
+    end
+    $display("%s: counters words %0d, erased %0d, slips %0d, disagreements %0d, lock losses %0d, saturated %0d, loss of signal %0d",
+             name, counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6]);
     env.apb.read(CRX_REG_STATUS, value, 1);
     env.apb.read(CRX_REG_PILOT_STATUS, value, 1);
     env.apb.read(CRX_REG_FREQ, value, 1);
@@ -186,6 +216,10 @@ class imt_crx_test;
       failures++;
       $error("%s: the counters were not all checked", name);
     end
+    if (expect_lock && lock_word < 0) begin
+      failures++;
+      $error("%s: no locked output word within %0d input words", name, acquire_limit);
+    end
     if (expect_lock && (env.sb.words_locked == 0 || env.sb.regions_checked == 0 || env.sb.ber_bits == 0)) begin
       failures++;
       $error("%s: the receiver never released aligned locked words, so the transmitted-symbol checks did not run",
@@ -197,11 +231,16 @@ class imt_crx_test;
     end
     if (ber_bound_db >= 0.0 && env.sb.ber_bits > 0) begin
       real bound;
+      // Allow four standard deviations of the count at the bound
       bound = imt_crx_theory::ber_16qam(chan.esn0_cdb / 100.0 - ber_bound_db);
+      bound += 4.0 * $sqrt(bound / env.sb.ber_bits);
+      $display("%s: pre-FEC BER %0.3e, theory %0.3e, bound %0.3e at %0.1f dB below the channel's Es/N0", name,
+               env.sb.ber(), imt_crx_theory::ber_16qam(chan.esn0_cdb / 100.0), bound, ber_bound_db);
       if (env.sb.ber() > bound) begin
         failures++;
-        $error("%s: pre-FEC BER %0.3e above theory %0.1f dB lower (%0.3e)", name, env.sb.ber(), ber_bound_db, bound);
+        $error("%s: pre-FEC BER %0.3e above the bound %0.3e", name, env.sb.ber(), bound);
       end
+      check_ran("ber_bound");
     end
     if (required_slips >= 0 && model_slips() != required_slips) begin
       failures++;

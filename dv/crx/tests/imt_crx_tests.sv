@@ -16,7 +16,60 @@ class imt_crx_test_static extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    ber_bound_db = 1.0;
+  endfunction
+endclass
+
+// Identity channel sampled on time, the receiver's initialized taps already right
+class imt_crx_test_clean extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_IDENTITY;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+          phase_msym == 0;
+          carrier_mdeg inside {[-40000 : 40000]};
+        })
+      $fatal(1, "channel settings did not randomize");
+  endfunction
+endclass
+
+// Pre-FEC BER after lock near BER 1e-2, against theory less the implementation penalty target of 0.5 dB
+class imt_crx_test_ber extends imt_crx_test;
+  int measure_cdb = 1450;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 4000;
+    ber_bound_db = 0.5;
+    require_check("ber_bound");
+  endfunction
+
+  // Acquire at 20 dB, then measure at the lower Es/N0 after the receiver has settled
+  virtual function void after_lock(int next_word);
+    env.ch.set_esn0(measure_cdb);
+    env.sb.set_noise(measure_cdb / 100.0, 1);
+    env.sb.ber_from_word = next_word + 300;
+    $display("%s: Es/N0 %0.2f dB from word %0d, BER counted from word %0d", name, measure_cdb / 100.0, next_word,
+             next_word + 300);
   endfunction
 endclass
 
@@ -36,7 +89,7 @@ class imt_crx_test_adapt extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 2500;
+    span = 2000;
   endfunction
 endclass
 
@@ -56,7 +109,8 @@ class imt_crx_test_freq extends imt_crx_test;
           freq_khz inside {-200000, 200000};
         })
       $fatal(1, "channel settings did not randomize");
-    words = 4000;
+    span = 1500;
+    acquire_limit = 12000;
   endfunction
 endclass
 
@@ -78,14 +132,18 @@ class imt_crx_test_slip extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 1800;
+    span = 800;
     twin_gap_percent = 0;
     required_slips = 1;
   endfunction
 
   virtual function void place();
-    imt_crx_channel_event ev;
     if (env.twin_drv == null) $fatal(1, "%s needs the twin receiver of the CRX_TWIN build", name);
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    slip_word = 64 * ((next_word + 300) / 64) + 20;
     ev = new();
     ev.kind = CRX_EV_PHASE_JUMP;
     ev.word = slip_word;
@@ -93,12 +151,13 @@ class imt_crx_test_slip extends imt_crx_test;
     ev.angle_mdeg = ($urandom_range(0, 1) ? 50000 : -50000);
     env.add_event(ev);
     env.twin_drv.pause_after[slip_word+1] = 40;
+    $display("%s: forced slip at word %0d, the gapped receiver pauses 40 cycles after it", name, slip_word);
   endfunction
 endclass
 
 // Quarter-turn channel steps inside words at symbol positions across the word
 class imt_crx_test_step extends imt_crx_test;
-  int first_step = 1000;
+  int first_step = 200;
   int spacing = 40;
   int steps = 12;
 
@@ -116,26 +175,35 @@ class imt_crx_test_step extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = first_step + spacing * steps + 200;
+    span = first_step + spacing * steps + 200;
     required_slips = steps;
     require_check("step_symbols");
   endfunction
 
   virtual function void place();
-    imt_crx_channel_event ev;
     env.sb.check_step_erasure = 1;
+    env.sb.verbose_steps = 1;
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
     for (int i = 0; i < steps; i++) begin
       ev = new();
       ev.kind = CRX_EV_PHASE_JUMP;
-      ev.word = first_step + spacing * i;
+      ev.word = next_word + first_step + spacing * i;
       ev.sample = (2 * ((chan.pilot_lane + 1 + (i * 7) % 20) % 21)) + (i % 2);
       ev.angle_mdeg = (i % 3 == 2) ? -90000 : 90000;
       env.add_event(ev);
+      $display("%s: quarter-turn step %0d at word %0d sample %0d", name, i, ev.word, ev.sample);
     end
   endfunction
 
+  // Every step must have met aligned locked words, so that its symbols and erasures were judged
   virtual function void finish();
-    if (env.sb.step_total > 0) check_ran("step_symbols");
+    int covered;
+    foreach (env.sb.step_words[i]) if (env.sb.step_words[i] > 0) covered++;
+    $display("%s: %0d of %0d steps judged on aligned locked words", name, covered, steps);
+    if (covered == steps) check_ran("step_symbols");
   endfunction
 endclass
 
@@ -155,17 +223,20 @@ class imt_crx_test_gaps extends imt_crx_test;
           freq_khz inside {[-50000 : 50000]};
         })
       $fatal(1, "channel settings did not randomize");
-    words = 1200;
+    span = 800;
     twin_gap_percent = 25;
     min_twin_words = 1000;
   endfunction
 
   virtual function void place();
-    imt_crx_channel_event ev;
     if (env.twin_drv == null) $fatal(1, "%s needs the twin receiver of the CRX_TWIN build", name);
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
     ev = new();
     ev.kind = CRX_EV_PHASE_JUMP;
-    ev.word = 800;
+    ev.word = next_word + 300;
     ev.sample = 0;
     ev.angle_mdeg = 50000;
     env.add_event(ev);
@@ -213,7 +284,7 @@ class imt_crx_test_resets extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 2600;
+    span = 1600;
     require_check("presetn_first_cycle_access");
     require_check("crx_rst_n_first_cycle_word");
   endfunction
@@ -223,7 +294,8 @@ class imt_crx_test_resets extends imt_crx_test;
     imt_crx_apb_request r;
 
     // Register reset alone with a read waiting in its access phase
-    env.wait_words(700);
+    wait (lock_word >= 0);
+    env.wait_words(300);
     $display("%s: presetn alone at word %0d", name, env.accepted_words);
     env.apb.write(CRX_REG_DEMAP, 32'h0000_0014);
     fork
@@ -238,7 +310,7 @@ class imt_crx_test_resets extends imt_crx_test;
     env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(cma_words)});
 
     // Datapath reset alone under traffic; the word on the bus in its first running cycle must be accepted
-    env.wait_words(700);
+    env.wait_words(400);
     $display("%s: crx_rst_n alone at word %0d", name, env.accepted_words);
     env.reset_pulse(1, 5);
     while (env.cycle < env.run_start[1] + 1) env.wait_cycles(1);
@@ -263,9 +335,10 @@ class imt_crx_test_tap_load extends imt_crx_test;
           dgd_dps == 0;
           linewidth_khz == 0;
           freq_khz == 0;
+          phase_msym == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 1400;
+    span = 900;
     require_check("load_refused");
     require_check("load_read_back");
   endfunction
@@ -276,7 +349,8 @@ class imt_crx_test_tap_load extends imt_crx_test;
     int mismatches;
 
     // Outside freeze the load is refused
-    env.wait_words(300);
+    wait (lock_word >= 0);
+    env.wait_words(50);
     r = env.apb.post(1, CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
     wait (r.done);
     if (r.error) check_ran("load_refused");
@@ -330,7 +404,8 @@ class imt_crx_test_pol extends imt_crx_test;
           freq_khz == 100000;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 4000;
+    span = 1500;
+    acquire_limit = 12000;
   endfunction
 endclass
 
@@ -350,16 +425,17 @@ class imt_crx_test_sample_slip extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 2800;
+    span = 1500;
   endfunction
 
-  virtual function void place();
+  virtual function void after_lock(int next_word);
     imt_crx_channel_event ev;
     ev = new();
     ev.kind = $urandom_range(0, 1) ? CRX_EV_SAMPLE_DROP : CRX_EV_SAMPLE_REPEAT;
-    ev.word = 1000;
+    ev.word = next_word + 200;
     ev.sample = $urandom_range(0, 41);
     env.add_event(ev);
+    $display("%s: %s", name, ev.describe());
   endfunction
 endclass
 
@@ -381,15 +457,18 @@ class imt_crx_test_cross extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    words = 2400;
+    span = 1400;
+    acquire_limit = 4000;
   endfunction
 
-  virtual function void place();
+  virtual function void after_lock(int next_word);
     imt_crx_channel_event ev;
     imt_crx_reg_write wr;
+    boundary = 64 * ((next_word + 200) / 64);
     for (int lag = 0; lag < 3; lag++) begin
       int at;
       at = boundary + 384 * lag;
+      $display("%s: write, forced slip and loss of signal at word %0d with lag %0d", name, at, lag);
       ev = new();
       ev.kind = CRX_EV_PHASE_JUMP;
       ev.word = at;
@@ -429,7 +508,8 @@ class imt_crx_test_los_return extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     cma_words = CRX_CMA_WORDS_DEFAULT;
-    words = 50000;
+    acquire_limit = 48000;
+    span = 2000;
   endfunction
 
   virtual function void place();
@@ -464,7 +544,8 @@ class imt_crx_test_acquire extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     cma_words = CRX_CMA_WORDS_DEFAULT;
-    words = 40000;
+    acquire_limit = 40000;
+    span = 2000;
   endfunction
 endclass
 
@@ -485,12 +566,15 @@ class imt_crx_test_long extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     cma_words = CRX_CMA_WORDS_DEFAULT;
-    words = 50000;
+    acquire_limit = 40000;
+    span = 50000;
   endfunction
 endclass
 
 // Test by name
 function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+  imt_crx_test_clean clean_test;
+  imt_crx_test_ber ber_test;
   imt_crx_test_static static_test;
   imt_crx_test_adapt adapt_test;
   imt_crx_test_freq freq_test;
@@ -507,6 +591,14 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
   imt_crx_test_acquire acquire_test;
   imt_crx_test_long long_test;
   case (name)
+    "clean": begin
+      clean_test = new(name, vif, twin_vif);
+      return clean_test;
+    end
+    "ber": begin
+      ber_test = new(name, vif, twin_vif);
+      return ber_test;
+    end
     "static": begin
       static_test = new(name, vif, twin_vif);
       return static_test;
