@@ -28,8 +28,8 @@ module imt_crx_top_checker #(
   // Follow both reset synchronizers: a domain runs two cycles after its pin is sampled high
   logic [1:0] dp_sync;
   logic [1:0] reg_sync;
-  wire        dp_run = dp_sync[1];
-  wire        reg_run = reg_sync[1];
+  wire        dp_run = dp_sync[1] === 1'b1;
+  wire        reg_run = reg_sync[1] === 1'b1;
   wire        hold = imt_chk_pkg::startup_hold;
 
   always_ff @(posedge clk) begin
@@ -40,11 +40,11 @@ module imt_crx_top_checker #(
   // Words accepted since the datapath reset, saturating once past the release depth
   logic [COUNT_W-1:0] accepted;
   logic [LATENCY-1:0] release_line;
-  wire                accept = crx_in_valid === 1'b1 && dp_run === 1'b1;
+  wire                accept = crx_in_valid === 1'b1 && dp_run;
   wire                releasing = accept && accepted >= RELEASE_WORDS;
 
   always_ff @(posedge clk) begin
-    if (dp_run !== 1'b1) begin
+    if (!dp_run) begin
       accepted     <= '0;
       release_line <= '0;
     end else begin
@@ -61,55 +61,55 @@ module imt_crx_top_checker #(
 
   // One output word per accepted input word, exactly LATENCY cycles after input word w + 5
   a_out_when_released :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      release_line[LATENCY-1] |-> crx_out_valid);
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && release_line[LATENCY-1] |-> crx_out_valid);
 
   a_out_only_when_released :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      crx_out_valid |-> release_line[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && crx_out_valid |-> release_line[LATENCY-1]);
 
   a_no_out_in_reset :
   assert property (@(posedge clk) disable iff (hold)
-      dp_run !== 1'b1 |-> crx_out_valid !== 1'b1);
+      !dp_run |-> crx_out_valid !== 1'b1);
 
   a_out_known :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      !$isunknown(crx_out_valid) && !$isunknown(crx_lock));
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run |-> !$isunknown(crx_out_valid) && !$isunknown(crx_lock));
 
   a_out_data_known :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      crx_out_valid |-> !$isunknown(crx_out_llr) && !$isunknown(crx_out_erase));
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && crx_out_valid |-> !$isunknown(crx_out_llr) && !$isunknown(crx_out_erase));
 
   // A word released by the pilot unit while unlocked is wholly erased with every LLR zero; it reaches the port
   // LOCK_LEAD cycles after its release, when crx_lock may already show a later word's state
   a_unlocked_erased :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      crx_out_valid && $past(crx_lock, LOCK_LEAD) !== 1'b1 |-> crx_out_erase == 8'hff && crx_out_llr == '0);
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && crx_out_valid && $past(crx_lock, LOCK_LEAD) !== 1'b1 |-> crx_out_erase == 8'hff && crx_out_llr == '0);
 
   a_llr_range :
-  assert property (@(posedge clk) disable iff (hold || dp_run !== 1'b1)
-      crx_out_valid |-> lanes_in_range(crx_out_llr));
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && crx_out_valid |-> lanes_in_range(crx_out_llr));
 
   // APB responses
   a_no_pready_in_reset :
   assert property (@(posedge clk) disable iff (hold)
-      reg_run !== 1'b1 |-> pready !== 1'b1);
+      !reg_run |-> pready !== 1'b1);
 
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (hold || reg_run !== 1'b1)
-      psel && penable |-> pready);
+  assert property (@(posedge clk) disable iff (hold)
+      reg_run && psel && penable |-> pready);
 
   a_pready_only_in_access :
-  assert property (@(posedge clk) disable iff (hold || reg_run !== 1'b1)
-      pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (hold)
+      reg_run && pready |-> psel && penable);
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (hold || reg_run !== 1'b1)
-      pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (hold)
+      reg_run && pslverr |-> pready);
 
   a_prdata_zero_outside_read :
-  assert property (@(posedge clk) disable iff (hold || reg_run !== 1'b1)
-      !(psel && penable && !pwrite) || pslverr |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (hold)
+      reg_run && (!(psel && penable && !pwrite) || pslverr) |-> prdata == '0);
 
   // Coverage of the release line
   c_out_unlocked :

@@ -34,8 +34,13 @@ class imt_crx_channel_event;
   }
 
   function string describe();
-    return $sformatf("%s word %0d sample %0d length %0d angle %0d mdeg gain %0d%%", kind.name(), word, sample, length,
-                     angle_mdeg, gain_pct);
+    case (kind)
+      CRX_EV_PHASE_JUMP: return $sformatf("phase jump of %0d mdeg at word %0d sample %0d", angle_mdeg, word, sample);
+      CRX_EV_SAMPLE_DROP: return $sformatf("sample dropped at word %0d sample %0d", word, sample);
+      CRX_EV_SAMPLE_REPEAT: return $sformatf("sample repeated at word %0d sample %0d", word, sample);
+      CRX_EV_LOS: return $sformatf("loss of signal for %0d words from word %0d", length, word);
+      default: return $sformatf("saturation at gain %0d%% for %0d words from word %0d", gain_pct, length, word);
+    endcase
   endfunction
 endclass
 

@@ -45,6 +45,7 @@ class imt_crx_env;
   int                 last_accept_cycle;
   crx_write_kind_e    write_since_word;
   bit                 lock_before;
+  int                 lock_fall_words[$];
   crx_word_event_e    channel_event_of[int];
 
   // Register writes placed before input words, by words presented
@@ -209,7 +210,10 @@ class imt_crx_env;
         if (cycle == run_start[DATAPATH]) cov.hit("word_first_cycle_after_crx_rst_n");
         word_event = channel_event_of.exists(drv.on_bus.channel_word) ? channel_event_of[drv.on_bus.channel_word] :
             CRX_WORD_EV_NONE;
-        if (lock_before && !vif.mon.crx_lock) word_event = CRX_WORD_EV_LOCK_LOSS;
+        if (lock_before && !vif.mon.crx_lock) begin
+          word_event = CRX_WORD_EV_LOCK_LOSS;
+          lock_fall_words.push_back(drv.on_bus.channel_word);
+        end
         cov.sample_word(vif.mon.crx_lock, word_event, write_since_word);
         lock_before = vif.mon.crx_lock;
         write_since_word = CRX_WRITE_NONE;

@@ -135,8 +135,8 @@ class imt_crx_scenario;
   int                      cross_word = -1;
 
   constraint c_length {
-    words inside {[1500 : 3000]};
-    quiet_start inside {[300 : 600]};
+    words inside {[6000 : 7500]};
+    quiet_start inside {[4800 : 5200]};
   }
   constraint c_gaps {
     gap_percent dist {
@@ -162,7 +162,7 @@ class imt_crx_scenario;
       1 := 1,
       0 := 1
     };
-    cross_boundary inside {[8 : 40]};
+    cross_boundary inside {[82 : 110]};
     cross_lag inside {[0 : 2]};
   }
 

@@ -132,7 +132,9 @@ class imt_crx_test;
       end
       words = env.words_to_send;
     end
-    while (env.ch.words_made < env.words_to_send || env.drv.words.size() > 0) env.wait_cycles(16);
+    while (env.ch.words_made < env.words_to_send || env.drv.words.size() > 0 ||
+           (env.twin_drv != null && env.twin_drv.words.size() > 0))
+      env.wait_cycles(16);
     stop_polling = 1;
     drain();
     final_registers();
@@ -159,7 +161,9 @@ class imt_crx_test;
   task drain();
     int target;
     target = env.cycle + 400;
-    while (env.cycle < target || !env.quiet || !env.apb.idle()) env.wait_cycles(1);
+    while (env.cycle < target || !env.quiet || !env.apb.idle() ||
+           (env.twin_vif != null && env.twin_outputs < env.sb.outputs_seen))
+      env.wait_cycles(1);
   endtask
 
   // Counters, status and settings against the model at the final quiet point

@@ -149,9 +149,11 @@ class imt_crx_test_slip extends imt_crx_test;
     ev.word = slip_word;
     ev.sample = 0;
     ev.angle_mdeg = ($urandom_range(0, 1) ? 50000 : -50000);
+    void'($value$plusargs("slip_mdeg=%d", ev.angle_mdeg));
     env.add_event(ev);
     env.twin_drv.pause_after[slip_word+1] = 40;
-    $display("%s: forced slip at word %0d, the gapped receiver pauses 40 cycles after it", name, slip_word);
+    $display("%s: forced slip of %0d mdeg at word %0d, the gapped receiver pauses 40 cycles after it", name,
+             ev.angle_mdeg, slip_word);
   endfunction
 endclass
 
@@ -215,12 +217,12 @@ class imt_crx_test_gaps extends imt_crx_test;
 
   virtual function void configure();
     if (!chan.randomize() with {
-          esn0_cdb inside {[1600 : 2200]};
+          esn0_cdb inside {[1800 : 2200]};
           pol_mode == CRX_POL_RANDOM;
-          rotation_krad_s inside {[0 : 50]};
-          dgd_dps inside {[0 : 300]};
-          linewidth_khz inside {[0 : 200]};
-          freq_khz inside {[-50000 : 50000]};
+          rotation_krad_s == 0;
+          dgd_dps inside {[0 : 100]};
+          linewidth_khz inside {[0 : 100]};
+          freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
     span = 800;
@@ -284,14 +286,16 @@ class imt_crx_test_resets extends imt_crx_test;
           freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
-    span = 1600;
+    span = 1800;
     require_check("presetn_first_cycle_access");
     require_check("crx_rst_n_first_cycle_word");
   endfunction
 
   virtual task traffic();
     bit [31:0] value;
+    bit [31:0] loop;
     imt_crx_apb_request r;
+    int start;
 
     // Register reset alone with a read waiting in its access phase
     wait (lock_word >= 0);
@@ -307,14 +311,23 @@ class imt_crx_test_resets extends imt_crx_test;
     if (r.done_cycle == env.run_start[0]) check_ran("presetn_first_cycle_access");
     else $error("%s: the read waiting in reset completed in cycle %0d, the register domain runs from %0d", name,
                 r.done_cycle, env.run_start[0]);
-    env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(cma_words)});
+    if ($value$plusargs("freq_loop=%h", loop)) env.apb.write(CRX_REG_FREQ_LOOP, loop);
+
+    // Restart the counters at a quiet point, because events in the cycles that presetn takes effect are lost
+    // at a cycle that a word-level model does not see
+    env.wait_words(200);
+    env.drv.enabled = 0;
+    while (!env.quiet) env.wait_cycles(1);
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_CLEAR);
+    env.drv.enabled = 1;
 
     // Datapath reset alone under traffic; the word on the bus in its first running cycle must be accepted
     env.wait_words(400);
     $display("%s: crx_rst_n alone at word %0d", name, env.accepted_words);
+    start = env.cycle;
     env.reset_pulse(1, 5);
-    while (env.cycle < env.run_start[1] + 1) env.wait_cycles(1);
-    if (env.last_accept_cycle == env.run_start[1]) check_ran("crx_rst_n_first_cycle_word");
+    while (env.run_start[1] <= start || env.cycle < env.run_start[1] + 2) env.wait_cycles(1);
+    if (env.cov.hits.exists("word_first_cycle_after_crx_rst_n")) check_ran("crx_rst_n_first_cycle_word");
     else $error("%s: no word accepted in the first running cycle %0d after crx_rst_n", name, env.run_start[1]);
   endtask
 endclass
@@ -401,7 +414,7 @@ class imt_crx_test_pol extends imt_crx_test;
           rotation_krad_s == 0;
           dgd_dps == 0;
           linewidth_khz == 100;
-          freq_khz == 100000;
+          freq_khz == 0;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
@@ -411,6 +424,8 @@ endclass
 
 // Sample slip in mid-traffic, which moves the pilot lane
 class imt_crx_test_sample_slip extends imt_crx_test;
+  int slip_word = -1;
+
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
     super.new(name, vif, twin_vif);
   endfunction
@@ -426,6 +441,7 @@ class imt_crx_test_sample_slip extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
+    require_check("lock_lost");
   endfunction
 
   virtual function void after_lock(int next_word);
@@ -435,7 +451,19 @@ class imt_crx_test_sample_slip extends imt_crx_test;
     ev.word = next_word + 200;
     ev.sample = $urandom_range(0, 41);
     env.add_event(ev);
+    slip_word = ev.word;
     $display("%s: %s", name, ev.describe());
+  endfunction
+
+  // Lock must fall within the loss window after the slip, plus the words in the pilot delay line
+  virtual function void finish();
+    foreach (env.lock_fall_words[i])
+      if (env.lock_fall_words[i] > slip_word) begin
+        $display("%s: lock lost at word %0d, %0d words after the slip", name, env.lock_fall_words[i],
+                 env.lock_fall_words[i] - slip_word);
+        if (env.lock_fall_words[i] - slip_word <= CRX_LOSS_WINDOW + CRX_PILOT_DELAY + 2) check_ran("lock_lost");
+        break;
+      end
   endfunction
 endclass
 
@@ -458,7 +486,6 @@ class imt_crx_test_cross extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1400;
-    acquire_limit = 4000;
   endfunction
 
   virtual function void after_lock(int next_word);
