@@ -6,6 +6,11 @@
 +define+CRX_TOP_LOCK_LEAD=6
 -f rtl/imt_crx_top.f
 dv/checkers/imt_chk_pkg.sv
+dv/crx/checkers/imt_crx_in_checker.sv
+dv/crx/checkers/imt_crx_fir_sym_checker.sv
+dv/crx/checkers/imt_crx_fir_checker.sv
+dv/crx/checkers/imt_crx_adapt_checker.sv
+dv/crx/checkers/imt_crx_demap_checker.sv
 dv/crx/checkers/imt_crx_top_checker.sv
 dv/crx/model/imt_crx_model_pkg.sv
 dv/crx/tb/imt_crx_chan_pkg.sv

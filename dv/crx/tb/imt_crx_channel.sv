@@ -201,6 +201,11 @@ class imt_crx_channel;
   bit [31:0]            data_bits;
   int                   data_bits_left;
 
+  // Data bits from an outside stream in stream order, eight a data symbol, instead of the random source
+  bit                   external_bits;
+  bit                   stream_bits[$];
+  int                   stream_underruns;
+
   // White noise history of the noise filter
   real                  white_re[2][TAPS_MAX];
   real                  white_im[2][TAPS_MAX];
@@ -361,9 +366,6 @@ class imt_crx_channel;
         white_re[p][i] = 0.0;
         white_im[p][i] = 0.0;
       end
-
-    // Make the symbols the first samples need
-    while (symbols_made < pulse_taps + 4) make_symbol();
   endfunction
 
   // Change the noise level from the next word on
@@ -376,8 +378,20 @@ class imt_crx_channel;
     events.push_back(event_item);
   endfunction
 
+  function void add_stream_word(bit [159:0] word);
+    for (int i = 0; i < 160; i++) stream_bits.push_back(word[i]);
+  endfunction
+
   function bit [3:0] next_data_bits();
     bit [3:0] bits;
+    if (external_bits) begin
+      if (stream_bits.size() < 4) begin
+        stream_underruns++;
+        return $urandom;
+      end
+      for (int b = 0; b < 4; b++) bits[b] = stream_bits.pop_front();
+      return bits;
+    end
     if (data_bits_left == 0) begin
       data_bits = $urandom;
       data_bits_left = 8;

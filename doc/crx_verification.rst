@@ -1,0 +1,487 @@
+Receiver verification plan
+==========================
+
+The receiver is verified at its ports against two independent references.
+The word-level reference model (package ``imt_crx_model_pkg``, written from
+the receiver chapters) predicts every output word, ``crx_lock`` at quiet
+points, every ``pslverr`` and every register read. The channel generator's
+own record of the transmitted symbols checks what no model can vouch for:
+that an unerased data symbol never leaves with a wrong quadrant, that the
+two output polarizations carry the right, aligned data, and the pre-FEC bit
+error rate after lock. Expected values come from the model or from the
+transmitted symbols, never from the design.
+
+Channel generator
+-----------------
+
+The generator (class ``imt_crx_channel`` with its settings in
+``imt_crx_channel_cfg``) produces the sample words of one subcarrier on
+demand, one 42-sample word per polarization at a time. Settings and events
+are drawn once per run or per event. Per sample only arithmetic and the
+Gaussian draws of the noise and the phase noise are done, and every filter
+tap is computed when the run is configured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Model
+   * - Transmitter
+     - Gray DP-16QAM from a uniform bit source. Symbol n is a pilot when n
+       mod 21 equals the pilot lane (0..20, drawn per run), in both
+       polarizations. Pilots take two bits per polarization from
+       ``imt_crx_prbs`` of the model package (x^7 + x^6 + 1 on X, x^7 + x^3 +
+       1 on Y) with random nonzero seeds, and the mapping is the package's
+       ``crx_map_16qam``
+   * - Pulse
+     - Raised cosine with roll-off 0.2, truncated to 14 symbol periods
+       (6 on each side of the fractional sample point), at two samples per
+       symbol. The pulse is one at its center, so an on-time sample carries
+       the symbol itself
+   * - DGD
+     - First-order PMD: the field is projected on two principal states
+       (angle drawn per run, 0 for the principal states aligned with X and
+       Y), and the two components are sampled DGD/2 early and DGD/2 late
+       through their own pulse taps. At 8.4 GBd one symbol is 119 ps
+   * - Polarization
+     - A launch unitary (identity, swap, the state whose fourth powers
+       cancel with kappa 45 degrees and eta = zeta = 22.5 degrees, or random)
+       followed by a rotation about a random Stokes axis at a set speed in
+       rad/s, updated once per word
+   * - Carrier
+     - Frequency offset, a Wiener phase whose step variance per sample is
+       2 pi times the combined linewidth times T/2, a random start phase and
+       phase jumps
+   * - Noise
+     - White complex Gaussian noise through a root-raised-cosine filter of
+       the same roll-off (8 symbol periods, unit power gain), the receiver
+       front end's matched filter. The complex noise variance of a sample is
+       10 / (Es/N0) in units of the 16QAM level, so an on-time sample has
+       exactly the Es/N0 of a data symbol per polarization. Pilots are left
+       out of Es
+   * - Converter
+     - 16 codes per level (16 and 48 before noise), rounded half up, and
+       saturated at -128 and 127. The receiver clips -128 itself
+   * - Sampling
+     - Sample 2j of symbol lane j is taken at symbol time j plus the
+       sampling phase (0 to 0.999 symbol, drawn per run)
+
+Events are placed at a sample of an output word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - Phase jump
+     - The carrier phase steps by the given angle from that sample on. A
+       quarter turn at any symbol position tests the region rule; about 50
+       degrees at sample 0 of a word makes the phase search slip a quadrant
+       (a forced slip made from outside)
+   * - Sample drop, sample repeat
+     - One converter sample is skipped or presented twice, which moves the
+       pilot lane by half a symbol
+   * - Loss of signal
+     - The signal is removed for a number of words, the noise stays
+   * - Saturation
+     - The converter input gain is raised (150 to 400%) for a number of
+       words
+
+Generator self-test
+~~~~~~~~~~~~~~~~~~~
+
+``tb_crx_channel`` (test ``crx_channel``) runs the generator into an ideal
+receiver (``imt_crx_ideal_rx``) that inverts the known channel without any
+adaptation. The ideal receiver takes the recorded carrier phase without the
+jumps and adds each jump itself at the converter sample that the event list
+names, so the placement of every event is checked rather than replayed. It
+then undoes the recorded mixing and the principal-state projection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - Clean
+     - Every data symbol and pilot decided right, levels exactly 16 and 48
+       codes, decided pilot bits obey both polynomials, the pilot on time in
+       its lane of every word
+   * - Mixed
+     - Random rotating polarization (100 krad/s), 450 MHz offset, 200 kHz,
+       sampling phase 1/2: every symbol recovered, error within the
+       converter's rounding
+   * - DGD
+     - 238 ps (two symbols, so the ideal receiver finds whole samples) on
+       random principal states: every symbol recovered
+   * - Events
+     - Quarter turns at 21 sample positions, a 50 degree jump, two drops and
+       a repeat, loss of signal and saturation: every symbol outside the
+       loss and saturation words recovered, the pilot lane moved by one
+       sample per slip, clipping only inside the burst, zero samples during
+       the loss of signal
+   * - Noise
+     - At 13.9 dB the measured noise power per data symbol is within 3% of
+       10 / (Es/N0) and the bit error rate within 8% of the theory of Gray
+       16QAM (the tolerance is five standard deviations of the count)
+
+Measured with seeds 1 to 3: noise power 0.4075 to 0.4088 against 0.4074,
+BER 0.00993 to 0.01040 against 0.01002.
+
+Testbench
+---------
+
+``tb_crx_top`` instantiates ``imt_crx_top`` and, in the build with
+``CRX_TWIN`` defined, a second receiver that gets the same words and the
+same APB bus with gaps of its own. The environment (``imt_crx_env``) steps
+once per clock: inputs are driven at the falling edge and outputs sampled
+through a clocking block. The components are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Job
+   * - imt_crx_driver
+     - Presents channel words with random valid gaps or pauses after given
+       words. There is no backpressure. A word presented while the datapath
+       is in reset is lost, as it would be upstream
+   * - imt_crx_apb_agent
+     - APB3 transfers with random bus values outside transfers; a transfer
+       in its access phase during a register reset waits for ``pready``
+   * - imt_crx_scoreboard
+     - Model comparison, latency, the port invariants, the alignment to the
+       transmitted data, the region rule and the bit error rate
+   * - imt_crx_cov
+     - Covergroups and named cover points
+   * - imt_crx_scenario, imt_crx_reg_write
+     - Constrained-random runs
+
+The model is called in the order of the commit rule of the chapter
+"Receiver registers". A
+word accepted in cycle t reaches the model in cycle t + 3, when it is on the
+input unit's output, and word 0 one cycle earlier, because a write in the
+cycle before word 0 reaches that output commits only at word 64. In each
+cycle the words due go first, then the write that completed in that cycle,
+then the output word of that cycle is compared. A reset reaches the model
+when its domain enters reset, two cycles after the pin is sampled low.
+
+Scoreboard checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Output words
+     - Every output word equals the model's word with the same index since
+       the datapath reset: all 160 LLRs, the 8 flags and the index
+   * - Latency
+     - Output word w leaves exactly CRX_TOP_LATENCY cycles after input word
+       w + 5 was accepted, and that value never changes
+   * - Unlocked words
+     - A word that the pilot unit released while unlocked is wholly erased
+       (flags 0xff, every LLR 0). It reaches the port CRX_TOP_LOCK_LEAD
+       cycles later, so ``crx_lock`` of that earlier cycle is used
+   * - LLR range
+     - No lane holds -16
+   * - crx_lock
+     - At every quiet point (no input for longer than the latency and every
+       released word seen), ``crx_lock`` equals the model's
+   * - Registers
+     - ``pslverr`` of every write and read as the model expects; at the end
+       a snapshot, then all seven counters, STATUS, PILOT_STATUS, FREQ,
+       NOISE, IRQ_STATUS and two settings read against the model
+   * - Alignment
+     - After lock, the data offset of the output is searched over +-45
+       symbols on four words with at least 40 unerased symbols. Both
+       polarizations must agree on one offset with at least half of their
+       symbols decided right. Sixteen locked words without an offset fail
+   * - Region rule
+     - Below
+   * - Steps
+     - Below
+   * - Gap check
+     - The twin receiver's output word o equals the main receiver's word o
+
+Rotated symbols
+~~~~~~~~~~~~~~~
+
+Noise makes single symbols decide in a wrong quadrant, a rotated region
+makes nearly all of them wrong. The rule judges groups of symbols, so a
+false alarm has a stated probability.
+
+* A region is the 20 data symbols of one polarization between two
+  consecutive pilots. For each region of an aligned locked stretch, n is the
+  number of its unerased symbols whose two sign LLRs are nonzero and e the
+  number of those in a wrong quadrant.
+* The region fails when e >= k(n), the smallest k with P(B(n, p) >= k) <
+  1e-9, B being binomial. p is the larger of the theoretical quadrant error
+  rate of Gray 16QAM 3 dB below the channel's Es/N0 and 0.05. At p = 0.05
+  and n = 20, k is 11, while a region rotated by a quarter or half turn has
+  about 20 wrong symbols.
+* The premise p >= the receiver's real quadrant error rate is checked: over
+  4,000 or more judged symbols the measured rate must not exceed 0.05.
+* For every quarter-turn channel step the symbols from the one after the
+  step up to the next pilot are marked. Their unerased, wrong ones are
+  counted over all steps of a run and judged by the same binomial limit, so
+  a step near a region's end, which rotates only one or two symbols, is
+  still caught when it recurs.
+* In the step test, the flags of the output words that hold a step's region
+  must total at most 9 (180 lanes).
+
+Bit error rate
+~~~~~~~~~~~~~~
+
+Every unerased data bit of an aligned locked word counts, and a zero LLR
+counts as half an error. The BER test acquires at 20 dB, drops to 14.5 dB,
+waits 300 words and then counts. It fails above the theory at 0.5 dB less
+Es/N0 plus four standard deviations of the count.
+
+Bound checker
+-------------
+
+``imt_crx_top_checker`` is bound to ``imt_crx_top`` and sees only its ports.
+It follows both reset synchronizers itself. ``CRX_TOP_LATENCY`` (30) and
+``CRX_TOP_LOCK_LEAD`` (6) are set in ``dv/flists/crx_top.f``. They come from
+the unit chapters: input 3, equalizer 5, frequency 5, phase search 10 after
+the next word, pilot release 2 after word w + 4, demapper 5, and the
+demapper's 5 cycles plus the release cycle for the lock lead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - a_out_when_released, a_out_only_when_released
+     - ``crx_out_valid`` exactly LATENCY cycles after each accepted word from
+       the sixth after the datapath reset on, and at no other cycle
+   * - a_no_out_in_reset
+     - No output word while the datapath is in reset
+   * - a_out_known, a_out_data_known
+     - Valid, lock and an output word are never unknown
+   * - a_unlocked_erased
+     - Unlocked at release means wholly erased
+   * - a_llr_range
+     - No lane holds -16
+   * - a_no_pready_in_reset, a_pready_in_access, a_pready_only_in_access,
+       a_pslverr_with_pready, a_prdata_zero_outside_read
+     - APB responses of the register chapter
+
+Both constants were checked to be exact, not loose: the static test with
+LATENCY 31 and the sample-slip test with LOCK_LEAD 1 fail on these
+assertions. The unit checkers of the input unit, equalizer, adaptation and
+demapper are bound in the same build.
+
+Constrained-random runs
+-----------------------
+
+``imt_crx_scenario`` draws a run. The channel settings carry their own
+named constraints, which the scenario narrows to a channel the receiver can
+acquire in a short run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Draws
+   * - c_snr
+     - Es/N0 12 to 30 dB (15 to 26 dB in c_acquirable)
+   * - c_pol, c_rotation
+     - Launch state angles, rotation 0 to 100 krad/s (50)
+   * - c_dgd
+     - 0 to 40 ps (30) and the principal-state angle
+   * - c_linewidth, c_freq
+     - 0 to 300 kHz (200), -600 to 600 MHz (-300 to 300)
+   * - c_sampling, c_frame
+     - Sampling phase, pilot lane, PRBS seeds, start phase
+   * - c_gaps
+     - Gap probability 0, 1 to 10 or 11 to 40%, gaps of 1 to 6 cycles
+   * - c_phase_jumps
+     - Up to 3 jumps within +-60 degrees and up to 4 quarter or half turns
+   * - c_sample_slips, c_los, c_saturation
+     - Up to one sample slip, one loss of signal of 1 to 40 words, two
+       saturation bursts
+   * - c_writes, c_kind, c_setting_values
+     - 2 to 12 register writes: settings that keep acquisition possible,
+       RESTART, tap staging, TAP_LOAD, FREEZE, interrupt registers,
+       read-only and unmapped addresses
+   * - c_cross
+     - Half of the runs put a setting write, a 50 degree step at sample 0
+       and a loss of signal on one commit-boundary word (lag 0 to 2 words)
+
+Coverage
+~~~~~~~~
+
+``word_cg`` is sampled per accepted word and crosses the lock state, the
+word's event (none, phase jump, forced slip, sample slip, loss of signal,
+saturation, lock loss) and the write completed since the previous word
+(none, setting, command, tap, refused). ``mode_cg`` is sampled per STATUS
+read and crosses the SNR band (below 14, 14 to 18, 18 to 24 dB, above) with
+the acquisition state. The same bins are printed as named cover points at
+the end of each run, because one simulator reports no covergroup figures.
+The checker adds cover properties for locked, unlocked and partly erased
+output words.
+
+Tests
+-----
+
+Each test is ``dv/flists/crx_top_<name>.f`` with its ``.top`` and ``.args``
+and runs as ``tools/sim.sh crx_top_<name> SEED``. A test passes only on a
+``TEST PASSED`` line, which it prints when no check failed and every check
+that the test names has run: at least half the words compared with the
+model, a quiet-point lock check, the counters, and, where lock is expected,
+a first locked word within the acquisition limit, aligned locked words and
+judged regions. A test that expects lock runs a set span of words after its
+first locked output word, and places its events relative to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the common ones
+   * - crx_channel
+     - Generator self-test
+     - See above
+   * - crx_top_clean
+     - Identity channel sampled on time, 20 dB
+     - Common checks
+   * - crx_top_static
+     - Random static polarization and sampling phase, 20 dB
+     - Common checks
+   * - crx_top_adapt
+     - Rotation 50 krad/s, DGD 30 ps, 100 kHz, 18 dB
+     - Common checks over 2,000 locked words
+   * - crx_top_freq
+     - Offset +-200 MHz, 200 kHz, 18 dB
+     - Lock within 12,000 words
+   * - crx_top_slip
+     - 50 degree step at a word boundary after lock; the twin pauses 40
+       cycles right after that word (design review RX1)
+     - Twin words equal, exactly one confirmed slip in the model
+   * - crx_top_step
+     - Twelve quarter turns at symbol positions across the word, 40 words
+       apart (design review RX2)
+     - Step symbols, at most 9 flags per step, twelve slips, every step
+       judged on aligned words
+   * - crx_top_gaps
+     - Twin with 25% random gaps, a 50 degree step after lock
+     - Every twin word equal to the gap-free word
+   * - crx_top_random
+     - A drawn scenario
+     - Common checks; lock not required
+   * - crx_top_cross
+     - Three crossings of a setting write, a forced slip and a loss of
+       signal on a commit boundary, lags 0, 1, 2
+     - Common checks
+   * - crx_top_resets
+     - presetn alone in mid-traffic with a read waiting in its access phase,
+       counters cleared at a quiet point, then crx_rst_n alone in
+       mid-traffic
+     - The read completes in the first running cycle; a word is accepted in
+       the first running cycle after crx_rst_n
+   * - crx_top_tap_load
+     - TAP_LOAD outside freeze, then FREEZE, 36 staged taps and TAP_LOAD
+       (design review RX8)
+     - pslverr outside freeze; every applied tap reads back as staged
+   * - crx_top_pol_swap, crx_top_pol_cancel
+     - Swapped polarizations; the state whose fourth powers cancel
+     - Lock within 12,000 words
+   * - crx_top_sample_slip
+     - One sample dropped or repeated after lock (design review RX5)
+     - Lock lost within 70 words, no rotated region released
+   * - crx_top_ber
+     - Acquisition at 20 dB, measurement at 14.5 dB
+     - BER bound
+   * - crx_top_acquire, crx_top_acquire_principal
+     - 16 dB, 200 kHz, DGD 30 ps, offset within +-500 MHz, random state or
+       the principal states with a random sampling phase (design review RX4)
+     - Lock within 40,000 words; long run
+   * - crx_top_los_return
+     - 8,000 words of loss of signal, then the signal at -500 MHz (design
+       review RX3)
+     - Lock within 40,000 words after the signal returns; long run
+   * - crx_top_long
+     - 50,000 gap-free words after lock on the reference channel
+     - Throughput; long run
+
+Results
+-------
+
+The results below were measured on the integrated receiver with the
+simulator, one core each, with the frequency loop held by FREQ_LOOP =
+0xFFFF0045 before word 0 (plusarg ``+freq_loop=ffff0045``), seed 1. With
+the loop running, every test that reaches lock differs from the model from
+the first locked word on, because the loop's first update differs between
+the design and the frequency chapter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Words
+     - Time (s)
+   * - crx_channel
+     - pass
+     - 3,370
+     - 0.8
+   * - crx_top_clean
+     - pass
+     - 5,239
+     - 11.5
+   * - crx_top_static
+     - pass
+     - 5,239
+     - 10.6
+   * - crx_top_adapt
+     - pass
+     - 6,439
+     - 13.4
+   * - crx_top_gaps
+     - pass
+     - 5,239
+     - 15.9
+   * - crx_top_cross
+     - pass
+     - 5,240
+     - 11
+   * - crx_top_sample_slip
+     - pass
+     - 5,939
+     - 8.9
+   * - crx_top_tap_load
+     - pass
+     - 5,339
+     - 6.3
+   * - crx_top_slip
+     - fails: two confirmed slips for one 50 degree step, in the design
+       and the model alike
+     - 5,239
+     - 10.3
+   * - crx_top_step
+     - fails at seeds 1, 3 and 4: a quarter-turn step erases a whole word
+       (10 to 14 flags), in the design and the model alike; seed 2 passes
+     - 5,319
+     - 9.2
+   * - crx_top_resets
+     - fails: WORDS_OUT after crx_rst_n in mid-traffic, the model counts the
+       27 words dropped in flight
+     - 6,199
+     - 16
+   * - crx_top_ber
+     - fails: lock is lost at 14.5 dB (four disagreements)
+     - 8,439
+     - 13
+   * - crx_top_freq, crx_top_pol_swap, crx_top_pol_cancel
+     - fail: no lock within 12,000 words (freq needs the loop, which this
+       run holds)
+     - 12,000
+     - 9 to 11
+
+The simulator runs the receiver with the model at about 500 words per
+second. The long runs (acquire, acquire_principal, los_return, long) have
+not been run. The testbench builds in Verilator only once the model
+package does: the model's phase-search file passes an ``int`` actual to a
+``ref`` argument of another type, which Verilator refuses.
