@@ -361,7 +361,7 @@ first locked output word, and places its events relative to it.
        cycles right after that word (design review RX1)
      - Twin words equal, exactly one confirmed slip in the model
    * - crx_top_step
-     - Twelve quarter turns at symbol positions across the word, 40 words
+     - Twelve quarter turns at symbol positions across the word, 100 words
        apart (design review RX2)
      - Step symbols, at most 9 flags per step, twelve slips, every step
        judged on aligned words

@@ -175,8 +175,12 @@ class imt_crx_scenario;
     chan.linewidth_khz inside {[0 : 200]};
   }
 
+  // A run with the frequency loop held needs a channel without offset
+  constraint c_zero_offset {chan.freq_khz == 0;}
+
   function new();
     chan = new();
+    c_zero_offset.constraint_mode(0);
   endfunction
 
   // Draw each event and write on its own, never per sample
@@ -236,7 +240,12 @@ class imt_crx_scenario;
     end
     for (int i = 0; i < writes; i++) begin
       wr = new();
-      if (!wr.randomize() with {word inside {[0 : words - 10]};}) $fatal(1, "register write did not randomize");
+      // Writes that stop or restart acquisition come after the quiet start, so that a run can lock first
+      if (!wr.randomize() with {
+            word inside {[0 : words - 10]};
+            kind inside {CRX_REG_KIND_RESTART, CRX_REG_KIND_FREEZE, CRX_REG_KIND_TAP_LOAD} -> word >= quiet_start;
+          })
+        $fatal(1, "register write did not randomize");
       reg_writes.push_back(wr);
     end
 

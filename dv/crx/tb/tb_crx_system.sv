@@ -213,6 +213,7 @@ module tb_crx_system;
     fec_tx_rst_n = 1;
     repeat (4) @(negedge clk);
     if ($value$plusargs("freq_loop=%h", loop)) apb_write(12'h014, loop);
+    if ($value$plusargs("bps_limit=%d", loop)) apb_write(12'h018, loop);
   end
 
   // Payload source, channel and result check, one step per cycle

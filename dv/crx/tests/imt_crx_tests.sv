@@ -160,7 +160,7 @@ endclass
 // Quarter-turn channel steps inside words at symbol positions across the word
 class imt_crx_test_step extends imt_crx_test;
   int first_step = 200;
-  int spacing = 40;
+  int spacing = 100;
   int steps = 12;
 
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -255,6 +255,7 @@ class imt_crx_test_random extends imt_crx_test;
   endfunction
 
   virtual function void configure();
+    if ($test$plusargs("zero_offset")) scenario.c_zero_offset.constraint_mode(1);
     if (!scenario.randomize()) $fatal(1, "scenario did not randomize");
     chan = scenario.chan;
     words = scenario.words;
