@@ -366,7 +366,11 @@ module tb_crx_fir;
   always @(posedge clk) begin
     cycle++;
     edge_accepted = rst_n === 1'b1 && in_valid === 1'b1;
-    if (!rst_n) begin
+    if (imt_chk_pkg::startup_hold) begin
+      model_reset();
+      cfg_los_thresh <= pending_los;
+      cfg_sat_limit  <= pending_sat;
+    end else if (!rst_n) begin
       if (in_valid !== 1'b0 || fir_valid !== 1'b0) fail("valid output during reset");
       model_reset();
       cfg_los_thresh <= pending_los;
@@ -537,6 +541,8 @@ module tb_crx_fir;
     phase_words = 0;
     next_reset = $urandom_range(300, 800);
 
+    // Hold the checks until a random start state has seen a reset edge
+    imt_chk_pkg::startup_hold = 1'b1;
     rst_n = 1'b0;
     crx_in_valid = 1'b0;
     crx_in_x = '0;
@@ -546,7 +552,9 @@ module tb_crx_fir;
     new_taps();
     new_settings();
     new_phase();
-    repeat (4) @(negedge clk);
+    @(negedge clk);
+    imt_chk_pkg::startup_hold = 1'b0;
+    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     $display("tb_crx_fir: seed %0d, at least %0d words", seed, min_words);
 
