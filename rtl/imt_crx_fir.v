@@ -120,9 +120,6 @@ module imt_crx_fir (
 
       imt_crx_fir_sym u_sym_x (
           .clk          (clk),
-          .fir_valid_f1 (fir_valid_f1),
-          .fir_valid_f2 (fir_valid_f2),
-          .fir_valid_f3 (fir_valid_f3),
           .fir_valid_f4 (fir_valid_f4),
           .sym_x_f1     (window_x),
           .sym_y_f1     (window_y),
@@ -133,9 +130,6 @@ module imt_crx_fir (
 
       imt_crx_fir_sym u_sym_y (
           .clk          (clk),
-          .fir_valid_f1 (fir_valid_f1),
-          .fir_valid_f2 (fir_valid_f2),
-          .fir_valid_f3 (fir_valid_f3),
           .fir_valid_f4 (fir_valid_f4),
           .sym_x_f1     (window_x),
           .sym_y_f1     (window_y),

@@ -2,9 +2,6 @@
 
 module imt_crx_fir_sym (
     input  wire         clk,
-    input  wire         fir_valid_f1,
-    input  wire         fir_valid_f2,
-    input  wire         fir_valid_f3,
     input  wire         fir_valid_f4,
     input  wire [143:0] sym_x_f1,
     input  wire [143:0] sym_y_f1,
@@ -66,11 +63,10 @@ module imt_crx_fir_sym (
   reg [PRODUCTS*PROD_W-1:0] sym_re_f2;
   reg [PRODUCTS*PROD_W-1:0] sym_im_f2;
 
+  // Load every cycle, since the input stage holds each word until the next one
   always @(posedge clk) begin
-    if (fir_valid_f1) begin
-      sym_re_f2 <= prod_re_f2_d;
-      sym_im_f2 <= prod_im_f2_d;
-    end
+    sym_re_f2 <= prod_re_f2_d;
+    sym_im_f2 <= prod_im_f2_d;
   end
 
   // Add products in groups of three
@@ -97,10 +93,8 @@ module imt_crx_fir_sym (
   reg [GROUPS*GROUP_W-1:0] sym_im_f3;
 
   always @(posedge clk) begin
-    if (fir_valid_f2) begin
-      sym_re_f3 <= group_re_f3_d;
-      sym_im_f3 <= group_im_f3_d;
-    end
+    sym_re_f3 <= group_re_f3_d;
+    sym_im_f3 <= group_im_f3_d;
   end
 
   // Add the six groups
@@ -132,10 +126,8 @@ module imt_crx_fir_sym (
   reg signed [SUM_W-1:0] sym_im_f4;
 
   always @(posedge clk) begin
-    if (fir_valid_f3) begin
-      sym_re_f4 <= sum_re_f4_d;
-      sym_im_f4 <= sum_im_f4_d;
-    end
+    sym_re_f4 <= sum_re_f4_d;
+    sym_im_f4 <= sum_im_f4_d;
   end
 
   // Round half away from zero and saturate

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/imt_crx_fir_sym.v
+rtl/imt_crx_fir.v
