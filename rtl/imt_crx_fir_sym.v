@@ -20,7 +20,7 @@ module imt_crx_fir_sym (
   localparam integer PRODUCTS = CRX_FIR_PRODUCTS;
   localparam integer GROUP = CRX_FIR_GROUP;
   localparam integer GROUPS = CRX_FIR_GROUPS;
-  localparam integer PROD_W = CRX_FIR_PROD_W;
+  localparam integer REAL_W = CRX_FIR_REAL_W;
   localparam integer GROUP_W = CRX_FIR_GROUP_W;
   localparam integer SUM_W = CRX_FIR_SUM_W;
   localparam integer SCALED_W = CRX_FIR_SCALED_W;
@@ -32,18 +32,23 @@ module imt_crx_fir_sym (
 
   integer                              product;
   integer                              group;
+  integer                              member;
 
-  // Multiply each tap with its sample
+  // Multiply each tap with its sample, one register per real product
   reg        [2*CRX_TAPS*SAMPLE_W-1:0] samples_f1;
   reg        [  2*CRX_TAPS*CTAP_W-1:0] taps_f1;
   reg signed [              ADC_W-1:0] sample_i;
   reg signed [              ADC_W-1:0] sample_q;
   reg signed [              TAP_W-1:0] tap_i;
   reg signed [              TAP_W-1:0] tap_q;
-  reg signed [             PROD_W-1:0] prod_re;
-  reg signed [             PROD_W-1:0] prod_im;
-  reg        [    PRODUCTS*PROD_W-1:0] prod_re_f2_d;
-  reg        [    PRODUCTS*PROD_W-1:0] prod_im_f2_d;
+  reg signed [             REAL_W-1:0] prod_ii;
+  reg signed [             REAL_W-1:0] prod_qq;
+  reg signed [             REAL_W-1:0] prod_iq;
+  reg signed [             REAL_W-1:0] prod_qi;
+  reg        [    PRODUCTS*REAL_W-1:0] prod_ii_f2_d;
+  reg        [    PRODUCTS*REAL_W-1:0] prod_qq_f2_d;
+  reg        [    PRODUCTS*REAL_W-1:0] prod_iq_f2_d;
+  reg        [    PRODUCTS*REAL_W-1:0] prod_qi_f2_d;
 
   always @(*) begin
     samples_f1 = {sym_y_f1, sym_x_f1};
@@ -53,39 +58,54 @@ module imt_crx_fir_sym (
       sample_q = samples_f1[product*SAMPLE_W+ADC_W+:ADC_W];
       tap_i = taps_f1[product*CTAP_W+:TAP_W];
       tap_q = taps_f1[product*CTAP_W+TAP_W+:TAP_W];
-      prod_re = tap_i * sample_i - tap_q * sample_q;
-      prod_im = tap_i * sample_q + tap_q * sample_i;
-      prod_re_f2_d[product*PROD_W+:PROD_W] = prod_re;
-      prod_im_f2_d[product*PROD_W+:PROD_W] = prod_im;
+      prod_ii = tap_i * sample_i;
+      prod_qq = tap_q * sample_q;
+      prod_iq = tap_i * sample_q;
+      prod_qi = tap_q * sample_i;
+      prod_ii_f2_d[product*REAL_W+:REAL_W] = prod_ii;
+      prod_qq_f2_d[product*REAL_W+:REAL_W] = prod_qq;
+      prod_iq_f2_d[product*REAL_W+:REAL_W] = prod_iq;
+      prod_qi_f2_d[product*REAL_W+:REAL_W] = prod_qi;
     end
   end
 
-  reg [PRODUCTS*PROD_W-1:0] sym_re_f2;
-  reg [PRODUCTS*PROD_W-1:0] sym_im_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_ii_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_qq_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_iq_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_qi_f2;
 
   // Load every cycle, since the input stage holds each word until the next one
   always @(posedge clk) begin
-    sym_re_f2 <= prod_re_f2_d;
-    sym_im_f2 <= prod_im_f2_d;
+    sym_ii_f2 <= prod_ii_f2_d;
+    sym_qq_f2 <= prod_qq_f2_d;
+    sym_iq_f2 <= prod_iq_f2_d;
+    sym_qi_f2 <= prod_qi_f2_d;
   end
 
-  // Add products in groups of three
+  // Add three complex products in each group
   reg [GROUPS*GROUP_W-1:0] group_re_f3_d;
   reg [GROUPS*GROUP_W-1:0] group_im_f3_d;
+  reg [       GROUP_W-1:0] group_re;
+  reg [       GROUP_W-1:0] group_im;
 
   function [GROUP_W-1:0] widen_product;
-    input [PROD_W-1:0] value;
-    widen_product = {{(GROUP_W - PROD_W) {value[PROD_W-1]}}, value};
+    input [REAL_W-1:0] value;
+    widen_product = {{(GROUP_W - REAL_W) {value[REAL_W-1]}}, value};
   endfunction
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_re_f3_d[group*GROUP_W+:GROUP_W] = widen_product(sym_re_f2[(GROUP*group)*PROD_W+:PROD_W])
-          + widen_product(sym_re_f2[(GROUP*group+1)*PROD_W+:PROD_W]) +
-          widen_product(sym_re_f2[(GROUP*group+2)*PROD_W+:PROD_W]);
-      group_im_f3_d[group*GROUP_W+:GROUP_W] = widen_product(sym_im_f2[(GROUP*group)*PROD_W+:PROD_W])
-          + widen_product(sym_im_f2[(GROUP*group+1)*PROD_W+:PROD_W]) +
-          widen_product(sym_im_f2[(GROUP*group+2)*PROD_W+:PROD_W]);
+      group_re = {GROUP_W{1'b0}};
+      group_im = {GROUP_W{1'b0}};
+      for (member = 0; member < GROUP; member = member + 1) begin
+        product = GROUP * group + member;
+        group_re = group_re + widen_product(sym_ii_f2[product*REAL_W+:REAL_W]) -
+            widen_product(sym_qq_f2[product*REAL_W+:REAL_W]);
+        group_im = group_im + widen_product(sym_iq_f2[product*REAL_W+:REAL_W]) +
+            widen_product(sym_qi_f2[product*REAL_W+:REAL_W]);
+      end
+      group_re_f3_d[group*GROUP_W+:GROUP_W] = group_re;
+      group_im_f3_d[group*GROUP_W+:GROUP_W] = group_im;
     end
   end
 
