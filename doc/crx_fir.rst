@@ -111,8 +111,8 @@ The unit has three register stages.
    * - 1
      - The input word and its valid bit as they arrive
    * - 2
-     - Clipped samples, saturated-sample count, 14 partial power sums of
-       six samples each
+     - Clipped samples, and for each of 14 groups of six samples the sum of
+       I^2 + Q^2 and the number of saturated samples
    * - 3
      - Output: extended words, tag, count, power P
 
@@ -213,8 +213,8 @@ The tag and the word flags of the input word come out unchanged on
 Timing and reset
 ~~~~~~~~~~~~~~~~
 
-The equalizer has five register stages. Every stage moves on every cycle,
-and a data register loads only when its stage holds a valid word.
+The equalizer has five register stages, and every stage moves on every
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -225,9 +225,9 @@ and a data register loads only when its stage holds a valid word.
    * - 1
      - Extended words, taps, tag and flags
    * - 2
-     - The 756 complex products, real and imaginary part each 20 bits
+     - The 3,024 real products (four per complex product), 19 bits each
    * - 3
-     - Sums of three products (six per output component), 22 bits
+     - Sums of three complex products, six per output component, 22 bits
    * - 4
      - Full sums S, 25 bits
    * - 5
@@ -235,18 +235,54 @@ and a data register loads only when its stage holds a valid word.
 
 ``fir_valid`` is high 5 cycles after the cycle in which ``in_valid`` was
 high, for every word and with no exception. Counted from the port,
-``fir_valid`` follows ``crx_in_valid`` by 8 cycles. The output registers
-hold their values between words.
+``fir_valid`` follows ``crx_in_valid`` by 8 cycles. The input stage and the
+output registers load only with a valid word and hold it until the next
+one. The registers between them load on every cycle, so they too hold the
+last word through a gap.
 
 The datapath reset clears the valid bits, tags and flags of every stage.
 Words inside the equalizer when the reset is asserted are lost, and the
 first output after the reset is the filtered word with tag 0.
 
+Implementation
+~~~~~~~~~~~~~~
+
 Each complex product takes four real 8 x 12 multiplies, 3,024 per cycle in
 all. The three-multiply form was not used. It saves about a sixth of the
 partial-product bits, but leaves three products per tap and sample instead
-of two merged sums, so the product registers and the adder trees grow by
-half.
+of two merged sums, so the registers and adder trees behind the multipliers
+grow by half. Each real product is registered on its own, because a
+multiply followed by the add of a second product missed the clock by about
+150 ps in synthesis, mostly in the fanout of each sample bit to some 100
+partial-product cells.
+
+Both units were synthesized alone at the ASAP7 slow corner (RVT cells) with
+the project's constraints at 2.5 ns (``tools/synth_top.sh imt_crx_fir
+rtl/imt_crx_fir.f``, and likewise for ``imt_crx_in`` with a list of its
+one file). No layout was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Area (um^2)
+     - Worst setup slack (ps)
+   * - ``imt_crx_fir``
+     - 688,550
+     - 74,011
+     - 101,818
+     - +130
+   * - ``imt_crx_in``
+     - 27,159
+     - 4,640
+     - 3,932
+     - +389
+
+The product registers are about 57,000 of the equalizer's flip-flops. The
+version that registered the sum of two products had 46,795 flip-flops,
+609,913 cells and a worst slack of -143 ps.
 
 Ports
 ~~~~~
@@ -297,3 +333,90 @@ Latencies
    * - ``crx_in_valid``
      - ``fir_valid``
      - 8
+
+Verification
+------------
+
+The testbench ``tb_crx_fir`` (``dv/crx/units/fir/tb_crx_fir.sv``, file
+list ``dv/flists/crx_fir.f``) connects the input unit to the equalizer as
+the top level does and drives the input port, the taps and the two settings.
+Its own model, written from the formulas of this chapter, predicts every
+word at both outputs, and the test fails on the first difference. You run it
+with ``tools/sim.sh crx_fir SEED``, and ``+words=N`` sets the number of
+words that must be checked (3,000 by default).
+
+For every word the testbench checks the following:
+
+* ``in_valid`` comes exactly 3 cycles after the word was accepted and
+  ``fir_valid`` exactly 5 cycles after ``in_valid``, with no other valid
+  output, and nothing is left in flight after the run.
+* The tag counts the words accepted since the last datapath reset.
+* Both extended words, the saturated-sample count, the power P (read inside
+  the unit, since it is not a port), both flags and all 72 gradient samples
+  match the model.
+* The flags use the settings of the word's commit interval. The testbench
+  commits its settings the way the register unit does (a copy on every
+  cycle until the first word, then at the edge after word 64m - 1) and
+  keeps a list of the committed values per interval.
+* Every symbol of both output polarizations matches the model, which
+  filters with the taps present on the bus in the word's ``in_valid``
+  cycle.
+
+The stimulus changes in phases of 20 to 200 words. Samples are uniform
+8-bit values, 16QAM-like levels at a random gain with noise (reaching the
+converter limits at high gain), small values for loss of signal, mixes and
+runs of -128, -127 and +127, constant words whose power is known, and zero
+words. Taps are uniform over -2047..2047, a unit center tap with small side
+taps, a center tap of 1,500 to 2,047 (which places symbols at and near
++-511), or a mix of +-2047, 0 and random values. New taps are applied only
+after an edge at which the equalizer took a word, as the adaptation unit
+does. Valid gaps run from none to 80%, the settings change at random,
+including thresholds set exactly to a word's power, and the datapath reset
+is asserted four times in mid-traffic for 1 to 5 cycles, with a word in the
+first cycle after its release in about half of them.
+
+The test prints ``TEST PASSED`` only if no check failed, at least the
+requested number of words was checked at the equalizer output, and each of
+these cases was reached: raw -128, -127 and +127, a word with all 84
+samples saturated, both values of both flags, a count equal to the limit
+and a power equal to the threshold, a commit that changed the settings,
+output saturation at both ends, outputs inside the range and exactly at
++-511, rounding ties of both signs, taps at +-2047, tap changes, resets with
+words in flight, a word at the release of the reset, back-to-back words,
+gaps and nonzero history.
+
+The bound checkers (``dv/crx/checkers/imt_crx_in_checker.sv``,
+``imt_crx_fir_checker.sv`` and ``imt_crx_fir_sym_checker.sv``) assert, in
+every test that includes them:
+
+* One output word per input word at the constant latency of each unit, and
+  no valid output in reset.
+* Tags in order from 0 after the reset, and the equalizer's tag and flags
+  equal to those of its input word.
+* No -128 in an extended word, no -2048 in a tap, no -512 on the symbol
+  buses, a saturated-sample count of at most 84.
+* The history of each word equal to the end of the previous one, and the
+  gradient bus equal to its layout.
+* One-hot saturation selects (above, below, inside) in every symbol tree.
+  These are the only multi-way selects of both units.
+
+Runs
+~~~~
+
+The test passed on seeds 1 to 8 in the simulator, on seed 3 with a random
+start state of ``imt_crx_fir`` and on seed 4 with one of ``imt_crx_in``
+(``SIM_RANDOM_INIT=imt_crx_fir tools/sim.sh crx_fir 3``), and with 20,000
+words on seed 9. ``crx_fir_wrap`` runs the same testbench for at least
+70,000 words (``+words=70000 +require_wrap``), so that the tag wraps from
+65535 to 0 after the last reset, and fails if it does not. It passed on
+seed 1 with 84,006 words checked. The testbench was also built and run with
+Verilator (``--binary --timing --assert``, seed 3), the build that
+measures coverage, and passed. No coverage was measured.
+
+Faults put into the RTL by hand were each caught: rounding half up, a
+saturation bound off by one, the Q component left out of the saturation
+test, ``<=`` for ``<`` in the LOS test, ``>=`` for ``>`` in the SAT test,
+taps sampled one edge late, one product sign, a skipped tag, a missing clip
+of -128, wrong history after reset, a power shifted by one more bit, flags
+taken one stage early and a saturation select that is not one-hot (caught
+by the bound checker as well).

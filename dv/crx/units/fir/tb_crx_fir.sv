@@ -149,6 +149,8 @@ module tb_crx_fir;
   int cov_tap_change = 0;
   int cov_history_nonzero = 0;
   int cov_sat_at_limit = 0;
+  int cov_tag_wrap = 0;
+  bit require_wrap = 1'b0;
   int cov_los_at_thresh = 0;
 
   function automatic void fail(string what);
@@ -288,6 +290,7 @@ module tb_crx_fir;
     e = in_queue.pop_front();
     if (e.due != cycle) fail($sformatf("word %0d on the input bus at cycle %0d, expected %0d", e.index, cycle, e.due));
     if (in_tag !== CRX_TAG_W'(e.index)) fail($sformatf("word %0d: in_tag %0d", e.index, in_tag));
+    if (e.index > 0 && in_tag == 0) cov_tag_wrap++;
     if (in_x_ext !== e.x_ext) fail($sformatf("word %0d: in_x_ext differs", e.index));
     if (in_y_ext !== e.y_ext) fail($sformatf("word %0d: in_y_ext differs", e.index));
     if (in_sat_count !== CRX_SAT_CNT_W'(e.sat_count))
@@ -534,6 +537,7 @@ module tb_crx_fir;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("words=%d", min_words)) min_words = 3000;
+    require_wrap = $test$plusargs("require_wrap");
     words_target = min_words + min_words / 5;
     words_driven = 0;
     resets_done = 0;
@@ -624,6 +628,7 @@ module tb_crx_fir;
              cov_out_pos_sat, cov_out_neg_sat, cov_out_inside, cov_out_edge, cov_tie_pos, cov_tie_neg);
     $display("tb_crx_fir: taps +2047 %0d, -2047 %0d, tap changes %0d", cov_tap_pos_max, cov_tap_neg_max,
              cov_tap_change);
+    $display("tb_crx_fir: tag wraps %0d", cov_tag_wrap);
     $display("tb_crx_fir: resets in traffic %0d, word at release %0d, back to back %0d, gaps %0d, history %0d",
              cov_resets_busy, cov_first_after_reset, cov_back_to_back, cov_gaps, cov_history_nonzero);
 
@@ -641,6 +646,7 @@ module tb_crx_fir;
     if (cov_tie_pos == 0 || cov_tie_neg == 0) fail("rounding ties not reached");
     if (cov_tap_pos_max == 0 || cov_tap_neg_max == 0 || cov_tap_change == 0) fail("tap cases not reached");
     if (cov_resets_busy < 2 || cov_first_after_reset == 0) fail("reset cases not reached");
+    if (require_wrap && cov_tag_wrap == 0) fail("the tag did not wrap");
     if (cov_back_to_back == 0 || cov_gaps == 0 || cov_history_nonzero == 0) fail("traffic cases not reached");
 
     if (errors == 0) $display("TEST PASSED");
