@@ -33,6 +33,7 @@ module imt_crx_fir_sym (
   integer                              product;
   integer                              group;
   integer                              member;
+  integer                              index;
 
   // Multiply each tap with its sample, one register per real product
   reg        [2*CRX_TAPS*SAMPLE_W-1:0] samples_f1;
@@ -98,11 +99,11 @@ module imt_crx_fir_sym (
       group_re = {GROUP_W{1'b0}};
       group_im = {GROUP_W{1'b0}};
       for (member = 0; member < GROUP; member = member + 1) begin
-        product = GROUP * group + member;
-        group_re = group_re + widen_product(sym_ii_f2[product*REAL_W+:REAL_W]) -
-            widen_product(sym_qq_f2[product*REAL_W+:REAL_W]);
-        group_im = group_im + widen_product(sym_iq_f2[product*REAL_W+:REAL_W]) +
-            widen_product(sym_qi_f2[product*REAL_W+:REAL_W]);
+        index = GROUP * group + member;
+        group_re = group_re + widen_product(sym_ii_f2[index*REAL_W+:REAL_W]) -
+            widen_product(sym_qq_f2[index*REAL_W+:REAL_W]);
+        group_im = group_im + widen_product(sym_iq_f2[index*REAL_W+:REAL_W]) +
+            widen_product(sym_qi_f2[index*REAL_W+:REAL_W]);
       end
       group_re_f3_d[group*GROUP_W+:GROUP_W] = group_re;
       group_im_f3_d[group*GROUP_W+:GROUP_W] = group_im;

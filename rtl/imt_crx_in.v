@@ -38,6 +38,7 @@ module imt_crx_in (
 
   integer                  sample;
   integer                  group;
+  integer                  node;
   integer                  level;
 
   // Input register
@@ -138,21 +139,21 @@ module imt_crx_in (
   always @(*) begin
     sum_tree = {(TREE * SUM_W) {1'b0}};
     cnt_tree = {(TREE * CRX_SAT_CNT_W) {1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      sum_tree[group*SUM_W+:SUM_W] = {
-        {(SUM_W - GSUM_W) {1'b0}}, in_group_sum_i2[group*GSUM_W+:GSUM_W]
+    for (node = 0; node < GROUPS; node = node + 1) begin
+      sum_tree[node*SUM_W+:SUM_W] = {
+        {(SUM_W - GSUM_W) {1'b0}}, in_group_sum_i2[node*GSUM_W+:GSUM_W]
       };
-      cnt_tree[group*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] = {
-        {(CRX_SAT_CNT_W - GCNT_W) {1'b0}}, in_group_cnt_i2[group*GCNT_W+:GCNT_W]
+      cnt_tree[node*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] = {
+        {(CRX_SAT_CNT_W - GCNT_W) {1'b0}}, in_group_cnt_i2[node*GCNT_W+:GCNT_W]
       };
     end
     for (level = 1; level <= TREE_LEVELS; level = level + 1) begin
-      for (group = 0; group < (TREE >> level); group = group + 1) begin
-        sum_tree[group*SUM_W+:SUM_W] = sum_tree[(2*group)*SUM_W+:SUM_W] +
-            sum_tree[(2*group+1)*SUM_W+:SUM_W];
-        cnt_tree[group*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] =
-            cnt_tree[(2*group)*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] +
-            cnt_tree[(2*group+1)*CRX_SAT_CNT_W+:CRX_SAT_CNT_W];
+      for (node = 0; node < (TREE >> level); node = node + 1) begin
+        sum_tree[node*SUM_W+:SUM_W] = sum_tree[(2*node)*SUM_W+:SUM_W] +
+            sum_tree[(2*node+1)*SUM_W+:SUM_W];
+        cnt_tree[node*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] =
+            cnt_tree[(2*node)*CRX_SAT_CNT_W+:CRX_SAT_CNT_W] +
+            cnt_tree[(2*node+1)*CRX_SAT_CNT_W+:CRX_SAT_CNT_W];
       end
     end
     word_sum = sum_tree[SUM_W-1:0];
@@ -185,7 +186,8 @@ module imt_crx_in (
     end
   end
 
-  // Decode the flags against the settings of the word's own cycle
+  // Compare after the output register, so the word that follows a commit edge already
+  // sees the new settings
   assign in_flags[CRX_WFLAG_LOS] = in_power_q < cfg_los_thresh;
   assign in_flags[CRX_WFLAG_SAT] = in_sat_count > cfg_sat_limit;
 
