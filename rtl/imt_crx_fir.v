@@ -23,24 +23,66 @@ module imt_crx_fir (
   `include "imt_crx_fir.vh"
 
   localparam integer SAMPLE_W = CRX_SAMPLE_W;
+  localparam integer ADC_W = CRX_ADC_W;
+  localparam integer TAP_W = CRX_TAP_W;
   localparam integer CTAP_W = CRX_CTAP_W;
-  localparam integer FILTER_W = CRX_TAPS * CTAP_W;
-  localparam integer WINDOW_W = CRX_TAPS * SAMPLE_W;
-  localparam integer USED_W = CRX_EXT_W - SAMPLE_W;
+  localparam integer OPER_W = CRX_FIR_OPER_W;
+  localparam integer TAP_OPER_W = CRX_FIR_TAP_OPER_W;
+  localparam integer USED = CRX_EXT - 1;
+  localparam integer ALL_TAPS = CRX_FILTERS * CRX_TAPS;
+  localparam integer FILTER_W = CRX_TAPS * TAP_OPER_W;
+  localparam integer WINDOW_W = CRX_TAPS * OPER_W;
+
+  integer                           sample;
+  integer                           tap_index;
+
+  // Form the operands of the three-multiply complex product
+  // A sample a + ib carries a + b, and a tap c + id carries d - c and c + d.
+  reg     [        USED*OPER_W-1:0] x_oper_f1_d;
+  reg     [        USED*OPER_W-1:0] y_oper_f1_d;
+  reg     [ALL_TAPS*TAP_OPER_W-1:0] taps_oper_f1_d;
+  reg     [              ADC_W-1:0] part_a;
+  reg     [              ADC_W-1:0] part_b;
+  reg     [              TAP_W-1:0] part_c;
+  reg     [              TAP_W-1:0] part_d;
+
+  always @(*) begin
+    for (sample = 0; sample < USED; sample = sample + 1) begin
+      part_a = in_x_ext[sample*SAMPLE_W+:ADC_W];
+      part_b = in_x_ext[sample*SAMPLE_W+ADC_W+:ADC_W];
+      x_oper_f1_d[sample*OPER_W+:OPER_W] = {
+        {part_b[ADC_W-1], part_b} + {part_a[ADC_W-1], part_a}, part_b, part_a
+      };
+      part_a = in_y_ext[sample*SAMPLE_W+:ADC_W];
+      part_b = in_y_ext[sample*SAMPLE_W+ADC_W+:ADC_W];
+      y_oper_f1_d[sample*OPER_W+:OPER_W] = {
+        {part_b[ADC_W-1], part_b} + {part_a[ADC_W-1], part_a}, part_b, part_a
+      };
+    end
+    for (tap_index = 0; tap_index < ALL_TAPS; tap_index = tap_index + 1) begin
+      part_c = taps[tap_index*CTAP_W+:TAP_W];
+      part_d = taps[tap_index*CTAP_W+TAP_W+:TAP_W];
+      taps_oper_f1_d[tap_index*TAP_OPER_W+:TAP_OPER_W] = {
+        {part_c[TAP_W-1], part_c} + {part_d[TAP_W-1], part_d},
+        {part_d[TAP_W-1], part_d} - {part_c[TAP_W-1], part_c},
+        part_c
+      };
+    end
+  end
 
   // Input stage
-  reg                     fir_valid_f1;
-  reg [    CRX_TAG_W-1:0] fir_tag_f1;
-  reg [  CRX_WFLAG_W-1:0] fir_flags_f1;
-  reg [       USED_W-1:0] fir_x_ext_f1;
-  reg [       USED_W-1:0] fir_y_ext_f1;
-  reg [CRX_TAP_BUS_W-1:0] fir_taps_f1;
+  reg                           fir_valid_f1;
+  reg [          CRX_TAG_W-1:0] fir_tag_f1;
+  reg [        CRX_WFLAG_W-1:0] fir_flags_f1;
+  reg [        USED*OPER_W-1:0] fir_x_oper_f1;
+  reg [        USED*OPER_W-1:0] fir_y_oper_f1;
+  reg [ALL_TAPS*TAP_OPER_W-1:0] fir_taps_f1;
 
   always @(posedge clk) begin
     if (in_valid) begin
-      fir_x_ext_f1 <= in_x_ext[USED_W-1:0];
-      fir_y_ext_f1 <= in_y_ext[USED_W-1:0];
-      fir_taps_f1  <= taps;
+      fir_x_oper_f1 <= x_oper_f1_d;
+      fir_y_oper_f1 <= y_oper_f1_d;
+      fir_taps_f1   <= taps_oper_f1_d;
     end
   end
 
@@ -112,10 +154,8 @@ module imt_crx_fir (
 
       // Gather samples 2j+8-k for taps k = 0..8
       for (tap = 0; tap < CRX_TAPS; tap = tap + 1) begin : g_tap
-        assign window_x[tap*SAMPLE_W+:SAMPLE_W] =
-            fir_x_ext_f1[(2*symbol+CRX_HIST-tap)*SAMPLE_W+:SAMPLE_W];
-        assign window_y[tap*SAMPLE_W+:SAMPLE_W] =
-            fir_y_ext_f1[(2*symbol+CRX_HIST-tap)*SAMPLE_W+:SAMPLE_W];
+        assign window_x[tap*OPER_W+:OPER_W] = fir_x_oper_f1[(2*symbol+CRX_HIST-tap)*OPER_W+:OPER_W];
+        assign window_y[tap*OPER_W+:OPER_W] = fir_y_oper_f1[(2*symbol+CRX_HIST-tap)*OPER_W+:OPER_W];
       end
 
       imt_crx_fir_sym u_sym_x (

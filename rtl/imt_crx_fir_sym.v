@@ -3,10 +3,10 @@
 module imt_crx_fir_sym (
     input  wire         clk,
     input  wire         fir_valid_f4,
-    input  wire [143:0] sym_x_f1,
-    input  wire [143:0] sym_y_f1,
-    input  wire [215:0] sym_taps_x_f1,
-    input  wire [215:0] sym_taps_y_f1,
+    input  wire [224:0] sym_x_f1,
+    input  wire [224:0] sym_y_f1,
+    input  wire [341:0] sym_taps_x_f1,
+    input  wire [341:0] sym_taps_y_f1,
     output reg  [ 19:0] sym_out
 );
 
@@ -16,11 +16,14 @@ module imt_crx_fir_sym (
   localparam integer ADC_W = CRX_ADC_W;
   localparam integer SAMPLE_W = CRX_SAMPLE_W;
   localparam integer TAP_W = CRX_TAP_W;
-  localparam integer CTAP_W = CRX_CTAP_W;
   localparam integer PRODUCTS = CRX_FIR_PRODUCTS;
   localparam integer GROUP = CRX_FIR_GROUP;
   localparam integer GROUPS = CRX_FIR_GROUPS;
   localparam integer REAL_W = CRX_FIR_REAL_W;
+  localparam integer PAIR_W = CRX_FIR_PAIR_W;
+  localparam integer TAP_PAIR_W = CRX_FIR_TAP_PAIR_W;
+  localparam integer OPER_W = CRX_FIR_OPER_W;
+  localparam integer TAP_OPER_W = CRX_FIR_TAP_OPER_W;
   localparam integer GROUP_W = CRX_FIR_GROUP_W;
   localparam integer SUM_W = CRX_FIR_SUM_W;
   localparam integer SCALED_W = CRX_FIR_SCALED_W;
@@ -30,60 +33,61 @@ module imt_crx_fir_sym (
   localparam signed [SCALED_W-1:0] SYM_NEG_MAX = SYM_MIN[SCALED_W-1:0];
   localparam signed [SUM_W-1:0] ROUND_BELOW_HALF = (1 << (CRX_FIR_SHIFT - 1)) - 1;
 
-  integer                              product;
-  integer                              group;
-  integer                              member;
-  integer                              index;
+  integer                                product;
+  integer                                group;
+  integer                                member;
+  integer                                index;
 
-  // Multiply each tap with its sample, one register per real product
-  reg        [2*CRX_TAPS*SAMPLE_W-1:0] samples_f1;
-  reg        [  2*CRX_TAPS*CTAP_W-1:0] taps_f1;
-  reg signed [              ADC_W-1:0] sample_i;
-  reg signed [              ADC_W-1:0] sample_q;
-  reg signed [              TAP_W-1:0] tap_i;
-  reg signed [              TAP_W-1:0] tap_q;
-  reg signed [             REAL_W-1:0] prod_ii;
-  reg signed [             REAL_W-1:0] prod_qq;
-  reg signed [             REAL_W-1:0] prod_iq;
-  reg signed [             REAL_W-1:0] prod_qi;
-  reg        [    PRODUCTS*REAL_W-1:0] prod_ii_f2_d;
-  reg        [    PRODUCTS*REAL_W-1:0] prod_qq_f2_d;
-  reg        [    PRODUCTS*REAL_W-1:0] prod_iq_f2_d;
-  reg        [    PRODUCTS*REAL_W-1:0] prod_qi_f2_d;
+  // Multiply in three real products, one register each
+  // With sample a + ib and tap c + id: k1 = c(a + b), k2 = a(d - c), k3 = b(c + d),
+  // so the real part is k1 - k3 and the imaginary part k1 + k2.
+  reg        [    2*CRX_TAPS*OPER_W-1:0] samples_f1;
+  reg        [2*CRX_TAPS*TAP_OPER_W-1:0] taps_f1;
+  reg signed [                ADC_W-1:0] sample_a;
+  reg signed [                ADC_W-1:0] sample_b;
+  reg signed [               PAIR_W-1:0] sample_ab;
+  reg signed [                TAP_W-1:0] tap_c;
+  reg signed [           TAP_PAIR_W-1:0] tap_dc;
+  reg signed [           TAP_PAIR_W-1:0] tap_cd;
+  reg signed [               REAL_W-1:0] prod_k1;
+  reg signed [               REAL_W-1:0] prod_k2;
+  reg signed [               REAL_W-1:0] prod_k3;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k1_f2_d;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k2_f2_d;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k3_f2_d;
 
   always @(*) begin
     samples_f1 = {sym_y_f1, sym_x_f1};
     taps_f1 = {sym_taps_y_f1, sym_taps_x_f1};
     for (product = 0; product < PRODUCTS; product = product + 1) begin
-      sample_i = samples_f1[product*SAMPLE_W+:ADC_W];
-      sample_q = samples_f1[product*SAMPLE_W+ADC_W+:ADC_W];
-      tap_i = taps_f1[product*CTAP_W+:TAP_W];
-      tap_q = taps_f1[product*CTAP_W+TAP_W+:TAP_W];
-      prod_ii = tap_i * sample_i;
-      prod_qq = tap_q * sample_q;
-      prod_iq = tap_i * sample_q;
-      prod_qi = tap_q * sample_i;
-      prod_ii_f2_d[product*REAL_W+:REAL_W] = prod_ii;
-      prod_qq_f2_d[product*REAL_W+:REAL_W] = prod_qq;
-      prod_iq_f2_d[product*REAL_W+:REAL_W] = prod_iq;
-      prod_qi_f2_d[product*REAL_W+:REAL_W] = prod_qi;
+      sample_a = samples_f1[product*OPER_W+:ADC_W];
+      sample_b = samples_f1[product*OPER_W+ADC_W+:ADC_W];
+      sample_ab = samples_f1[product*OPER_W+SAMPLE_W+:PAIR_W];
+      tap_c = taps_f1[product*TAP_OPER_W+:TAP_W];
+      tap_dc = taps_f1[product*TAP_OPER_W+TAP_W+:TAP_PAIR_W];
+      tap_cd = taps_f1[product*TAP_OPER_W+TAP_W+TAP_PAIR_W+:TAP_PAIR_W];
+      prod_k1 = tap_c * sample_ab;
+      prod_k2 = sample_a * tap_dc;
+      prod_k3 = sample_b * tap_cd;
+      prod_k1_f2_d[product*REAL_W+:REAL_W] = prod_k1;
+      prod_k2_f2_d[product*REAL_W+:REAL_W] = prod_k2;
+      prod_k3_f2_d[product*REAL_W+:REAL_W] = prod_k3;
     end
   end
 
-  reg [PRODUCTS*REAL_W-1:0] sym_ii_f2;
-  reg [PRODUCTS*REAL_W-1:0] sym_qq_f2;
-  reg [PRODUCTS*REAL_W-1:0] sym_iq_f2;
-  reg [PRODUCTS*REAL_W-1:0] sym_qi_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k1_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k2_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k3_f2;
 
   // Load every cycle, since the input stage holds each word until the next one
   always @(posedge clk) begin
-    sym_ii_f2 <= prod_ii_f2_d;
-    sym_qq_f2 <= prod_qq_f2_d;
-    sym_iq_f2 <= prod_iq_f2_d;
-    sym_qi_f2 <= prod_qi_f2_d;
+    sym_k1_f2 <= prod_k1_f2_d;
+    sym_k2_f2 <= prod_k2_f2_d;
+    sym_k3_f2 <= prod_k3_f2_d;
   end
 
   // Add three complex products in each group
+  // The partial sums may wrap in GROUP_W bits, but every group total fits.
   reg [GROUPS*GROUP_W-1:0] group_re_f3_d;
   reg [GROUPS*GROUP_W-1:0] group_im_f3_d;
   reg [       GROUP_W-1:0] group_re;
@@ -100,10 +104,10 @@ module imt_crx_fir_sym (
       group_im = {GROUP_W{1'b0}};
       for (member = 0; member < GROUP; member = member + 1) begin
         index = GROUP * group + member;
-        group_re = group_re + widen_product(sym_ii_f2[index*REAL_W+:REAL_W]) -
-            widen_product(sym_qq_f2[index*REAL_W+:REAL_W]);
-        group_im = group_im + widen_product(sym_iq_f2[index*REAL_W+:REAL_W]) +
-            widen_product(sym_qi_f2[index*REAL_W+:REAL_W]);
+        group_re = group_re + widen_product(sym_k1_f2[index*REAL_W+:REAL_W]) -
+            widen_product(sym_k3_f2[index*REAL_W+:REAL_W]);
+        group_im = group_im + widen_product(sym_k1_f2[index*REAL_W+:REAL_W]) +
+            widen_product(sym_k2_f2[index*REAL_W+:REAL_W]);
       end
       group_re_f3_d[group*GROUP_W+:GROUP_W] = group_re;
       group_im_f3_d[group*GROUP_W+:GROUP_W] = group_im;
