@@ -223,9 +223,10 @@ cycle.
    * - Stage
      - Registered result
    * - 1
-     - Extended words, taps, tag and flags
+     - Extended words with the sum I + Q of every sample, taps with Q - I
+       and I + Q of every tap, tag and flags
    * - 2
-     - The 3,024 real products (four per complex product), 19 bits each
+     - The 2,268 real products (three per complex product), 20 bits each
    * - 3
      - Sums of three complex products, six per output component, 22 bits
    * - 4
@@ -247,14 +248,26 @@ first output after the reset is the filtered word with tag 0.
 Implementation
 ~~~~~~~~~~~~~~
 
-Each complex product takes four real 8 x 12 multiplies, 3,024 per cycle in
-all. The three-multiply form was not used. It saves about a sixth of the
-partial-product bits, but leaves three products per tap and sample instead
-of two merged sums, so the registers and adder trees behind the multipliers
-grow by half. Each real product is registered on its own, because a
-multiply followed by the add of a second product missed the clock by about
-150 ps in synthesis, mostly in the fanout of each sample bit to some 100
-partial-product cells.
+Each complex product is formed from three real products. With a sample
+a + ib and a tap c + id::
+
+    k1 = c (a + b)     k2 = a (d - c)     k3 = b (c + d)
+    real part = k1 - k3                   imaginary part = k1 + k2
+
+The sums a + b (9 bits), d - c and c + d (13 bits each) are formed once per
+sample and per tap before the input stage and shared by every product that
+uses them. Each of k1, k2 and k3 is at most 519,938 in magnitude and is
+registered on its own in 20 bits, so stage 2 holds the multipliers and
+nothing else, and stage 3 adds six of them per group. The result is exact,
+as with four real products. The three-multiply form needs 2,268 multipliers
+instead of 3,024 and registers 60 bits per complex product instead of 76.
+
+Two earlier versions were synthesized on the way to this one. Four real
+products per complex product, with each pair added before its register,
+missed the clock by 143 ps in the multiply stage, mostly in the fanout of
+each sample bit to about 100 partial-product cells (609,913 cells). The
+same with the four products registered apart met the clock with 130 ps to
+spare at 688,550 cells and 74,011 flip-flops.
 
 Both units were synthesized alone at the ASAP7 slow corner (RVT cells) with
 the project's constraints at 2.5 ns (``tools/synth_top.sh imt_crx_fir
@@ -270,19 +283,17 @@ one file). No layout was run.
      - Area (um^2)
      - Worst setup slack (ps)
    * - ``imt_crx_fir``
-     - 688,550
-     - 74,011
-     - 101,818
-     - +130
+     - 598,841
+     - 63,265
+     - 88,351
+     - +218
    * - ``imt_crx_in``
      - 27,159
      - 4,640
      - 3,932
      - +389
 
-The product registers are about 57,000 of the equalizer's flip-flops. The
-version that registered the sum of two products had 46,795 flip-flops,
-609,913 cells and a worst slack of -143 ps.
+The product registers are about 45,000 of the equalizer's flip-flops.
 
 Ports
 ~~~~~
@@ -416,7 +427,8 @@ measures coverage, and passed. No coverage was measured.
 Faults put into the RTL by hand were each caught: rounding half up, a
 saturation bound off by one, the Q component left out of the saturation
 test, ``<=`` for ``<`` in the LOS test, ``>=`` for ``>`` in the SAT test,
-taps sampled one edge late, one product sign, a skipped tag, a missing clip
-of -128, wrong history after reset, a power shifted by one more bit, flags
-taken one stage early and a saturation select that is not one-hot (caught
-by the bound checker as well).
+taps sampled one edge late, the sign of k3 in the real part, d + c in place
+of d - c, a sample sum without sign extension, a skipped tag, a missing
+clip of -128, wrong history after reset, a power shifted by one more bit,
+flags taken one stage early and a saturation select that is not one-hot
+(caught by the bound checker as well).
