@@ -125,8 +125,9 @@ Outlier flag
 
 The minimum metric of word w is its own sum at the winner,
 m(w) = W_{b*(w)}(w). A running mean is kept as A, 16 times the mean, in 18
-bits. With BPS_LIMIT as the unit took it at the last word that is a
-multiple of 64:
+bits. BPS_LIMIT is the value that belongs to word w itself, the copy taken
+at word 64 floor(w/64), even though word w is decided when word w+1
+arrives:
 
 .. code-block:: none
 
@@ -140,8 +141,13 @@ The flag compares m(w) with BPS_LIMIT / 32 times the mean (A / 16) after
 word w-2, one word behind so that the multiply stays out of the update
 loop. An outlier word still updates the mean, with its metric clipped to
 the limit, so the mean can follow a real change of the noise level at up to
-BPS_LIMIT / 32 - 1 of itself every 16 words. The reset value of BPS_LIMIT
-(64) flags a word whose metric is more than twice the mean.
+BPS_LIMIT / 32 - 1 of itself every 16 words.
+
+The word metric is a sum of 42 capped squared distances, so it spreads by
+about a quarter of its mean whatever the SNR. A BPS_LIMIT of 64 (twice the
+mean) then flags a clean word about once in 2,000 words, and 96 (three
+times the mean) flagged none in 12,000 words of the reference model, so 96
+is the value to use.
 
 Reset values
 ------------
