@@ -102,6 +102,7 @@ module imt_crx_nco_loop (
   reg                    loop_reload_second;
   reg  [      TAG_W-1:0] loop_reload_target;
   wire                   loop_word_start;
+  wire [      NCO_W-1:0] loop_init_sat;
   wire [            2:0] loop_source_sel;
   wire [      IDX_W-1:0] loop_pos_x;
   wire [      IDX_W-1:0] loop_pos_y;
@@ -120,6 +121,17 @@ module imt_crx_nco_loop (
 
   assign loop_word_start = word_valid && word_tag[5:0] == 6'd0;
 
+  // Limit the reload value like every other increment
+  assign loop_init_sat = $signed(
+      cfg_freq_init
+  ) > $signed(
+      LIMIT[NCO_W-1:0]
+  ) ? LIMIT[NCO_W-1:0] : $signed(
+      cfg_freq_init
+  ) < -$signed(
+      LIMIT[NCO_W-1:0]
+  ) ? -LIMIT[NCO_W-1:0] : cfg_freq_init;
+
   // Select the increment source of an interval start
   assign loop_source_sel[0] = loop_reload_pending_q && word_tag == loop_reload_target_q;
   assign loop_source_sel[1] = !loop_source_sel[0] && loop_next_valid_q;
@@ -133,7 +145,7 @@ module imt_crx_nco_loop (
       loop_thresh_q     <= 16'd0;
       loop_started_q    <= 1'b0;
     end else if (loop_word_start) begin
-      loop_freq_q <= ({NCO_W{loop_source_sel[0]}} & cfg_freq_init)
+      loop_freq_q <= ({NCO_W{loop_source_sel[0]}} & loop_init_sat)
           | ({NCO_W{loop_source_sel[1]}} & loop_next_freq_q)
           | ({NCO_W{loop_source_sel[2]}} & loop_freq_q);
       loop_gain_q <= cfg_freq_gain;
