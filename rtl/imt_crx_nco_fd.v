@@ -84,7 +84,7 @@ module imt_crx_nco_fd (
     end
   endfunction
 
-  reg        [             7:0] fd_valid_q;
+  reg        [             7:1] fd_valid_q;
   reg        [   CRX_TAG_W-1:0] fd_tag_q       [1:7];
   reg        [             7:1] fd_los_q;
   reg        [   PAIRS*D_W-1:0] fd_d_re_f1;
@@ -115,9 +115,9 @@ module imt_crx_nco_fd (
   // Valid, tag and flag pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fd_valid_q <= 8'd0;
+      fd_valid_q <= 7'd0;
     end else begin
-      fd_valid_q <= {fd_valid_q[6:0], nco_valid};
+      fd_valid_q <= {fd_valid_q[6:1], nco_valid};
     end
   end
 
