@@ -319,6 +319,7 @@ module tb_crx_nco;
   real phase_x, phase_y;
   real noise_sd;
   bit  zero_symbols;
+  bit  corners_only;
   int  los_percent;
   int  gap_percent;
   int  lock_mode;
@@ -334,6 +335,7 @@ module tb_crx_nco;
   endfunction
 
   function automatic int qam_level();
+    if (corners_only) return $urandom_range(0, 1) ? 3 * LVL : -3 * LVL;
     case ($urandom_range(0, 3))
       0: return -3 * LVL;
       1: return -LVL;
@@ -585,12 +587,15 @@ module tb_crx_nco;
     phase_y = 1.1;
     noise_sd = 2.0;
     zero_symbols = 1'b0;
+    corners_only = 1'b0;
     los_percent = 0;
     gap_percent = 20;
     lock_mode = 0;
     reload_percent = 0;
 
+    // Corner symbols have a constant fourth power, so the estimate carries no pattern noise
     $display("tb_crx_nco: frequency pull-in from a start offset");
+    corners_only = 1'b1;
     cfg = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
     restart(cfg);
     offset = 30000.0 / 16777216.0;
@@ -599,7 +604,8 @@ module tb_crx_nco;
     last_error = 30000.0 - real'(freq);
     $display("tb_crx_nco: residual %0.0f of %0.0f after 24 intervals", last_error, start_error);
     checks++;
-    if (last_error > 0.1 * start_error || last_error < -0.1 * start_error) begin
+    corners_only = 1'b0;
+    if (last_error > 0.05 * start_error || last_error < -0.05 * start_error) begin
       $error("the loop did not pull in: residual %0.0f", last_error);
       errors++;
     end
