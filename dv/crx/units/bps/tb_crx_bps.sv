@@ -143,7 +143,7 @@ module tb_crx_bps;
     return int'(m);
   endfunction
 
-  function automatic void word_sums(const ref word_t w, output int sums[PHASES]);
+  function automatic void word_sums(input word_t w, output int sums[PHASES]);
     for (int b = 0; b < PHASES; b++) begin
       sums[b] = 0;
       for (int j = 0; j < SYMS; j++) sums[b] += symbol_metric(w.re[j], w.im[j], b);
@@ -151,7 +151,7 @@ module tb_crx_bps;
   endfunction
 
   // Fine table then quarter, as the chapter gives it
-  function automatic void derotate(const ref word_t w, input int u, output word_t out);
+  function automatic void derotate(input word_t w, input int u, output word_t out);
     int f, a, c, s, p_re, p_im;
     f = u % 32;
     a = u / 32;
@@ -171,7 +171,7 @@ module tb_crx_bps;
   endfunction
 
   // Decide the held word of one polarization given the arriving word's sums
-  function automatic void decide(ref pol_state_t st, input int sums_next[PHASES], input int limit,
+  function automatic void decide(inout pol_state_t st, input int sums_next[PHASES], input int limit,
                                  output int u, output bit flag, output word_t out);
     int window[PHASES];
     int best, winners, step, m;
@@ -210,7 +210,7 @@ module tb_crx_bps;
     derotate(st.hold, u, out);
   endfunction
 
-  function automatic void reset_state(ref pol_state_t st);
+  function automatic void reset_state(inout pol_state_t st);
     for (int b = 0; b < PHASES; b++) begin
       st.sum_prev[b] = 0;
       st.sum_hold[b] = 0;
@@ -228,7 +228,7 @@ module tb_crx_bps;
   endfunction
 
   // Model one arriving word; the held word leaves LATENCY cycles later
-  function automatic void model_word(int tag, int flags, const ref word_t wx, const ref word_t wy,
+  function automatic void model_word(int tag, int flags, input word_t wx, input word_t wy,
                                      longint now);
     int sums_x[PHASES], sums_y[PHASES];
     expect_t e;
@@ -305,7 +305,7 @@ module tb_crx_bps;
     end
   endfunction
 
-  function automatic logic [419:0] pack(const ref word_t w);
+  function automatic logic [419:0] pack(input word_t w);
     logic [419:0] bus;
     for (int j = 0; j < SYMS; j++) begin
       bus[20*j+:10] = w.re[j][9:0];
@@ -314,18 +314,19 @@ module tb_crx_bps;
     return bus;
   endfunction
 
+  // Drive at the falling edge; the word is taken at the next rising edge
   task automatic idle(int cycles);
     repeat (cycles) begin
-      nco_valid <= 1'b0;
-      nco_x <= 'x;
-      nco_y <= 'x;
-      nco_tag <= 'x;
-      @(posedge clk);
+      @(negedge clk);
+      nco_valid = 1'b0;
+      nco_x = 'x;
+      nco_y = 'x;
+      nco_tag = 'x;
     end
   endtask
 
   // Drive one word, with a random gap before it
-  task automatic send(const ref word_t wx, const ref word_t wy, input int flags);
+  task automatic send(input word_t wx, input word_t wy, input int flags);
     if ($urandom_range(0, 99) < long_gap_percent) begin
       idle($urandom_range(15, 40));
       gaps_in_window++;
@@ -333,25 +334,24 @@ module tb_crx_bps;
       idle($urandom_range(1, 3));
       gaps_in_window++;
     end
-    nco_valid <= 1'b1;
-    nco_tag <= 16'(tag_next);
-    nco_flags <= 2'(flags);
-    nco_x <= pack(wx);
-    nco_y <= pack(wy);
+    @(negedge clk);
+    nco_valid = 1'b1;
+    nco_tag = 16'(tag_next);
+    nco_flags = 2'(flags);
+    nco_x = pack(wx);
+    nco_y = pack(wy);
     // A commit reaches the unit a few words before the interval it belongs to
     if (tag_next % 64 == 59) begin
       case ($urandom_range(0, 4))
-        0: cfg_bps_limit <= 8'd33;
-        1: cfg_bps_limit <= 8'd255;
-        default: cfg_bps_limit <= 8'($urandom_range(40, 96));
+        0: cfg_bps_limit = 8'd33;
+        1: cfg_bps_limit = 8'd255;
+        default: cfg_bps_limit = 8'($urandom_range(40, 96));
       endcase
+      limit_of_interval[(tag_next + 5) / 64] = cfg_bps_limit;
     end
-    @(posedge clk);
     model_word(tag_next, flags, wx, wy, cycle);
-    if (tag_next % 64 == 59) limit_of_interval[(tag_next + 5) / 64] = cfg_bps_limit;
     tag_next = (tag_next + 1) % 65536;
     words_sent++;
-    nco_valid <= 1'b0;
   endtask
 
   task automatic send_phase(int count, real step_x, real step_y, int flags_percent);
@@ -366,10 +366,11 @@ module tb_crx_bps;
   endtask
 
   task automatic restart(int initial_limit);
-    rst_n <= 1'b0;
-    nco_valid <= 1'b0;
-    cfg_bps_limit <= 8'(initial_limit);
-    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    nco_valid = 1'b0;
+    cfg_bps_limit = 8'(initial_limit);
+    repeat (3) @(negedge clk);
     expected.delete();
     reset_state(st_x);
     reset_state(st_y);
@@ -378,8 +379,7 @@ module tb_crx_bps;
     limit_of_interval.delete();
     limit_of_interval[-1] = initial_limit;
     limit_of_interval[0] = initial_limit;
-    rst_n <= 1'b1;
-    @(posedge clk);
+    rst_n = 1'b1;
   endtask
 
   // Compare every output word with the reference
@@ -435,8 +435,9 @@ module tb_crx_bps;
     zero_word(wx);
     zero_word(wy);
     send(wx, wy, 0);
+    idle(1);
     while (expected.size() > 0 && waited < 200) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     if (expected.size() > 0) begin

@@ -283,7 +283,7 @@ module tb_crx_nco;
   endfunction
 
   // Model one input word and return the expected output
-  function automatic void model_word(int w, int flags, const ref word_t wx, const ref word_t wy,
+  function automatic void model_word(int w, int flags, input word_t wx, input word_t wy,
                                      output expect_t e);
     longint p, g_re, g_im;
     int m = w / 64;
@@ -360,7 +360,7 @@ module tb_crx_nco;
     end
   endfunction
 
-  function automatic logic [419:0] pack(const ref word_t w);
+  function automatic logic [419:0] pack(input word_t w);
     logic [419:0] bus;
     for (int j = 0; j < SYMS; j++) begin
       bus[20*j+:10] = w.re[j][9:0];
@@ -369,17 +369,19 @@ module tb_crx_nco;
     return bus;
   endfunction
 
+  // Drive at the falling edge; the word is taken at the next rising edge
   task automatic send_words(int count);
     word_t wx, wy;
     expect_t e;
     int flags;
     for (int n = 0; n < count; n++) begin
       while ($urandom_range(0, 99) < gap_percent) begin
-        fir_valid <= 1'b0;
-        fir_x <= 'x;
-        fir_y <= 'x;
-        @(posedge clk);
+        @(negedge clk);
+        fir_valid = 1'b0;
+        fir_x = 'x;
+        fir_y = 'x;
       end
+      @(negedge clk);
       make_word(phase_x, wx);
       make_word(phase_y, wy);
       flags = ($urandom_range(0, 999) < los_percent) ? 1 : 0;
@@ -394,26 +396,26 @@ module tb_crx_nco;
       q_x_of[word_index] = q_x_walk;
       q_y_of[word_index] = q_y_walk;
       model_word(word_index, flags, wx, wy, e);
-      e.due = cycle + LATENCY + 1;
+      e.due = cycle + LATENCY;
       expected.push_back(e);
-      fir_valid <= 1'b1;
-      fir_tag <= 16'(word_index);
-      fir_flags <= 2'(flags);
-      fir_x <= pack(wx);
-      fir_y <= pack(wy);
+      freq_checks.push_back('{due: cycle + 1, word: word_index, value: freq});
+      fir_valid = 1'b1;
+      fir_tag = 16'(word_index);
+      fir_flags = 2'(flags);
+      fir_x = pack(wx);
+      fir_y = pack(wy);
       // A commit reaches the unit a few words before the interval it belongs to
       if (word_index % 64 == 60) begin
-        cfg_freq_init <= 24'(next_settings.init);
-        cfg_freq_gain <= 4'(next_settings.gain);
-        cfg_slope_gain <= 4'(next_settings.slope_gain);
-        cfg_fd_thresh <= 16'(next_settings.thresh);
+        cfg_freq_init = 24'(next_settings.init);
+        cfg_freq_gain = 4'(next_settings.gain);
+        cfg_slope_gain = 4'(next_settings.slope_gain);
+        cfg_fd_thresh = 16'(next_settings.thresh);
         settings_of[word_index / 64 + 1] = next_settings;
       end
-      @(posedge clk);
-      fir_valid <= 1'b0;
-      freq_checks.push_back('{due: cycle + 1, word: word_index, value: freq});
       word_index++;
     end
+    @(negedge clk);
+    fir_valid = 1'b0;
   endtask
 
   // Check every output word and schedule the feedback that follows it
@@ -514,14 +516,15 @@ module tb_crx_nco;
   endtask
 
   task automatic restart(settings_t first);
-    rst_n <= 1'b0;
-    fir_valid <= 1'b0;
-    cfg_freq_init <= 24'(first.init);
-    cfg_freq_gain <= 4'(first.gain);
-    cfg_slope_gain <= 4'(first.slope_gain);
-    cfg_fd_thresh <= 16'(first.thresh);
+    @(negedge clk);
+    rst_n = 1'b0;
+    fir_valid = 1'b0;
+    cfg_freq_init = 24'(first.init);
+    cfg_freq_gain = 4'(first.gain);
+    cfg_slope_gain = 4'(first.slope_gain);
+    cfg_fd_thresh = 16'(first.thresh);
     acq_locked <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (3) @(negedge clk);
     expected.delete();
     freq_checks.delete();
     bps_queue.delete();
@@ -548,19 +551,18 @@ module tb_crx_nco;
     u_y_walk = 0;
     q_x_walk = 0;
     q_y_walk = 0;
-    @(posedge clk);
     checks++;
     if (nco_freq !== 24'd0) begin
       $error("increment %0d during reset", nco_freq);
       errors++;
     end
-    rst_n <= 1'b1;
-    @(posedge clk);
+    rst_n = 1'b1;
   endtask
 
   task automatic settle();
-    fir_valid <= 1'b0;
-    repeat (80) @(posedge clk);
+    @(negedge clk);
+    fir_valid = 1'b0;
+    repeat (80) @(negedge clk);
     checks++;
     if (expected.size() != 0) begin
       $error("%0d output words never left", expected.size());
