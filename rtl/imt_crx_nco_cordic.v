@@ -41,6 +41,7 @@ module imt_crx_nco_cordic (
   assign cordic_im_ext = {{(W - IN_W) {start_im[IN_W-1]}}, start_im};
   assign cordic_x_shift = $signed(cordic_x_q) >>> cordic_iter_q;
   assign cordic_y_shift = $signed(cordic_y_q) >>> cordic_iter_q;
+  // The table has an entry for every counter value, zero past the last iteration
   assign cordic_step = {
     {(Z_W - CRX_ATAN_W) {1'b0}}, CRX_ATAN_TABLE[cordic_iter_q*CRX_ATAN_W+:CRX_ATAN_W]
   };

@@ -12,6 +12,7 @@ TEST_ONE = 128
 TEST_PHASES = 32
 TEST_W = 8
 ATAN_STEPS = 20
+ATAN_ENTRIES = 32
 ATAN_UNITS = 1 << 22
 ATAN_W = 20
 PER_LINE = 8
@@ -34,7 +35,9 @@ def test_rotations():
 
 
 def atan_steps():
-    return [round_away(ATAN_UNITS * math.atan(2.0 ** -n) / (2 * math.pi)) for n in range(ATAN_STEPS)]
+    # Pad to a power of two so that the iteration counter always indexes the table
+    steps = [round_away(ATAN_UNITS * math.atan(2.0 ** -n) / (2 * math.pi)) for n in range(ATAN_STEPS)]
+    return steps + [0] * (ATAN_ENTRIES - ATAN_STEPS)
 
 
 def vector(name, values, width, comment):
@@ -80,7 +83,7 @@ def main():
                "Test rotation sine, round(128 sin(2 pi (b - 16) / 128)) for b = 0..31, two's complement"),
         "",
         vector("CRX_ATAN_TABLE", atans, ATAN_W,
-               "CORDIC steps, round(2^22 atan(2^-n) / (2 pi)) for n = 0..19"),
+               "CORDIC steps, round(2^22 atan(2^-n) / (2 pi)) for n = 0..19, then zeros to 32 entries"),
         "",
         "/* verilator lint_on UNUSEDPARAM */",
         "",
