@@ -55,7 +55,7 @@ For every symbol z of the word (all 21 lanes, the pilot included) and every
 test phase b = 0..31 the unit computes a capped squared distance. The input
 is first reduced to a quarter:
 
-.. code-block:: none
+.. code-block:: text
 
     r = rnd(z, 2)                                   per part, -128..128
     v_r = rnd(r_r C[b] + r_i Sn[b], 6)
@@ -69,7 +69,7 @@ exp(-i 2 pi (b-16) / 128) in units of half a symbol step, so the levels
 level by the decision rule of the receiver (48 at 32 or more, 16 from 0 to
 below 32, -16 from -32 to below 0, -48 below -32):
 
-.. code-block:: none
+.. code-block:: text
 
     t_r = v_r - level(v_r),   t_i = v_i - level(v_i)
     m_b = min(t_r^2 + t_i^2, 511)
@@ -84,7 +84,7 @@ Window and decision
 
 The window sum of word w adds its neighbours:
 
-.. code-block:: none
+.. code-block:: text
 
     T_b(w) = W_b(w-1) + W_b(w) + W_b(w+1)
 
@@ -95,7 +95,7 @@ The unwrapped index u(w) is 7 bits, 128 steps a circle, and its candidates
 are (b* - 16 + 32 q) mod 128 for q = 0..3. The one taken is at a step
 distance of at most 16 from u(w-1), the step -16 on a tie:
 
-.. code-block:: none
+.. code-block:: text
 
     s    = ((b*(w) - u(w-1)) mod 32) - 16              -16..15
     u(w) = (u(w-1) + s) mod 128
@@ -109,7 +109,7 @@ Word w of each polarization is derotated by exp(-i 2 pi u(w) / 128) in two
 steps: the fine phase f = u mod 32 from a constant table, then the quarter
 a = u >> 5 by swap and negate:
 
-.. code-block:: none
+.. code-block:: text
 
     c = S[256 - 8f],  s = S[8f]                     (S: the sine table)
     p_r = sat(rnd(z_r c + z_i s, 11), 511)
@@ -129,7 +129,7 @@ bits. BPS_LIMIT is the value that belongs to word w itself, the copy taken
 at word 64 floor(w/64), even though word w is decided when word w+1
 arrives:
 
-.. code-block:: none
+.. code-block:: text
 
     word 0:      flag = 0,  A(0) = 16 m(0)
     word 1:      flag = 0,  A(1) = A(0) - (A(0) >> 4) + m(1)
