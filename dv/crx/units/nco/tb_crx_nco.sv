@@ -320,6 +320,7 @@ module tb_crx_nco;
   real noise_sd;
   bit  zero_symbols;
   bit  corners_only;
+  bit  ideal_search;
   int  los_percent;
   int  gap_percent;
   int  lock_mode;
@@ -344,8 +345,9 @@ module tb_crx_nco;
     endcase
   endfunction
 
-  function automatic void make_word(ref real phase, output word_t w);
+  function automatic void make_word(ref real phase, output word_t w, output real middle);
     real re, im;
+    middle = phase + 2.0 * PI * offset * 10.0;
     for (int j = 0; j < SYMS; j++) begin
       if (zero_symbols) begin
         w.re[j] = 0;
@@ -374,6 +376,7 @@ module tb_crx_nco;
     word_t wx, wy;
     expect_t e;
     int flags;
+    real middle_x, middle_y;
     for (int n = 0; n < count; n++) begin
       while ($urandom_range(0, 99) < gap_percent) begin
         @(negedge clk);
@@ -382,20 +385,30 @@ module tb_crx_nco;
         fir_y = 'x;
       end
       @(negedge clk);
-      make_word(phase_x, wx);
-      make_word(phase_y, wy);
+      make_word(phase_x, wx, middle_x);
+      make_word(phase_y, wy, middle_y);
       flags = ($urandom_range(0, 999) < los_percent) ? 1 : 0;
       if ($urandom_range(0, 9) == 0) flags |= 2;
+      model_word(word_index, flags, wx, wy, e);
       // The feedback of this word, decided now and delivered later
-      u_x_walk = (u_x_walk + int'($urandom_range(0, 6)) - 3 + 128) % 128;
-      u_y_walk = (u_y_walk + int'($urandom_range(0, 4)) - 2 + 128) % 128;
-      if ($urandom_range(0, 49) == 0) q_x_walk = $urandom_range(0, 3);
-      if ($urandom_range(0, 49) == 0) q_y_walk = $urandom_range(0, 3);
+      if (ideal_search) begin
+        // Measure the phase left after the oscillator, as a perfect phase search would
+        u_x_walk = int'(round_away_real(128.0 * (middle_x - 2.0 * PI * e.phase[10] / 1024.0) / (2.0 * PI)));
+        u_y_walk = int'(round_away_real(128.0 * (middle_y - 2.0 * PI * e.phase[10] / 1024.0) / (2.0 * PI)));
+        u_x_walk = ((u_x_walk % 128) + 128) % 128;
+        u_y_walk = ((u_y_walk % 128) + 128) % 128;
+        q_x_walk = 0;
+        q_y_walk = 0;
+      end else begin
+        u_x_walk = (u_x_walk + int'($urandom_range(0, 6)) - 3 + 128) % 128;
+        u_y_walk = (u_y_walk + int'($urandom_range(0, 4)) - 2 + 128) % 128;
+        if ($urandom_range(0, 49) == 0) q_x_walk = $urandom_range(0, 3);
+        if ($urandom_range(0, 49) == 0) q_y_walk = $urandom_range(0, 3);
+      end
       u_x_of[word_index] = u_x_walk;
       u_y_of[word_index] = u_y_walk;
       q_x_of[word_index] = q_x_walk;
       q_y_of[word_index] = q_y_walk;
-      model_word(word_index, flags, wx, wy, e);
       e.due = cycle + LATENCY;
       expected.push_back(e);
       freq_checks.push_back('{due: cycle + 1, word: word_index, value: freq});
@@ -590,6 +603,7 @@ module tb_crx_nco;
     noise_sd = 2.0;
     zero_symbols = 1'b0;
     corners_only = 1'b0;
+    ideal_search = 1'b0;
     los_percent = 0;
     gap_percent = 20;
     lock_mode = 0;
@@ -611,6 +625,26 @@ module tb_crx_nco;
       $error("the loop did not pull in: residual %0.0f", last_error);
       errors++;
     end
+
+    // A slope over 64 words of 10 MHz passes 6.25 MHz, where a difference over the interval aliases
+    $display("tb_crx_nco: phase slope removes a 10 MHz residual with the detector nearly off");
+    cfg = '{gain: 15, slope_gain: 3, thresh: 0, init: 0};
+    restart(cfg);
+    offset = 19972.0 / 16777216.0;
+    ideal_search = 1'b1;
+    lock_mode = 1;
+    send_words(64 * 24);
+    last_error = 19972.0 - real'(freq);
+    $display("tb_crx_nco: residual %0.0f of 19972 after 24 intervals", last_error);
+    checks++;
+    if (last_error > 500.0 || last_error < -500.0) begin
+      $error("the slope did not remove the residual: %0.0f", last_error);
+      errors++;
+    end
+    ideal_search = 1'b0;
+    lock_mode = 0;
+    offset = 30000.0 / 16777216.0;
+    next_settings = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
 
     $display("tb_crx_nco: frequency ramp with slope, gaps and settings changes");
     lock_mode = 2;
