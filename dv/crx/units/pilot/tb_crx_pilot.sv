@@ -25,7 +25,6 @@ module tb_crx_pilot;
   logic [15:0] cfg_sync_timeout;
   logic [15:0] cfg_acq_timeout;
   logic [ 3:0] cfg_loss_limit;
-  logic        cfg_hold_cma;
 
   // Unit A runs gap-free, unit B with valid gaps and pauses
   logic         a_valid;
@@ -69,11 +68,15 @@ module tb_crx_pilot;
   logic a_restart, b_restart, a_reinit_all, b_reinit_all, a_reinit_y, b_reinit_y;
   logic a_freq_reload, b_freq_reload, a_gain, b_gain, a_loss, b_loss;
   logic a_cfg_restart, b_cfg_restart;
+  logic a_cfg_hold, b_cfg_hold;
 
   // Restart command during the commit interval of the chosen word block
   int restart_block;
+  int hold_blocks;
   assign a_cfg_restart = restart_block >= 0 && int'(a_ev_tag) / 64 == restart_block;
   assign b_cfg_restart = restart_block >= 0 && int'(b_ev_tag) / 64 == restart_block;
+  assign a_cfg_hold = int'(a_ev_tag) / 64 < hold_blocks;
+  assign b_cfg_hold = int'(b_ev_tag) / 64 < hold_blocks;
 
   imt_crx_pilot u_pilot_a (
       .clk             (clk),
@@ -131,7 +134,7 @@ module tb_crx_pilot;
       .cfg_sync_timeout(cfg_sync_timeout),
       .cfg_acq_timeout (cfg_acq_timeout),
       .cfg_loss_limit  (cfg_loss_limit),
-      .cfg_hold_cma    (cfg_hold_cma),
+      .cfg_hold_cma    (a_cfg_hold),
       .cfg_restart     (a_cfg_restart),
       .pil_ev_valid    (a_ev_valid),
       .pil_ev_tag      (a_ev_tag),
@@ -208,7 +211,7 @@ module tb_crx_pilot;
       .cfg_sync_timeout(cfg_sync_timeout),
       .cfg_acq_timeout (cfg_acq_timeout),
       .cfg_loss_limit  (cfg_loss_limit),
-      .cfg_hold_cma    (cfg_hold_cma),
+      .cfg_hold_cma    (b_cfg_hold),
       .cfg_restart     (b_cfg_restart),
       .pil_ev_valid    (b_ev_valid),
       .pil_ev_tag      (b_ev_tag),
@@ -249,6 +252,7 @@ module tb_crx_pilot;
   int sc_src[2];
   int sc_src_y_after;
   bit sc_singular;
+  bit sc_random_pilots_x;
   int sc_drop_n;
   bit sc_expect_lock;
   int sc_switch_word;
@@ -269,9 +273,19 @@ module tb_crx_pilot;
 
   // Expected pilot events, by aligned pilot index
   bit exp_slip[MAX_WORDS + 8];
+  int track_lag[2][MAX_WORDS + 8];
   bit exp_dis[MAX_WORDS + 8];
   int n_exp_slip;
   int n_exp_dis;
+
+  // Region k lies between aligned pilots k-1 and k
+  function automatic bit region_erased(input int k);
+    return exp_slip[k] || exp_dis[k] || (k > 0 && exp_dis[k-1]);
+  endfunction
+
+  function automatic bit word_flagged(input int w);
+    return |word_flags[w] || |word_outlier[w];
+  endfunction
 
   function automatic int common_delay();
     return sc_delay[0] > sc_delay[1] ? sc_delay[0] : sc_delay[1];
@@ -335,6 +349,8 @@ module tb_crx_pilot;
       word_outlier[w] = 2'b00;
     end
     for (int k = 0; k < MAX_WORDS + 8; k++) begin
+      track_lag[0][k] = -1;
+      track_lag[1][k] = -1;
       exp_slip[k] = 1'b0;
       exp_dis[k]  = 1'b0;
     end
@@ -383,7 +399,10 @@ module tb_crx_pilot;
     if (n < 0) n = 0;
     vi = tx_i[src][n];
     vq = tx_q[src][n];
-    if (ch_corrupt[p][m] == 1) begin
+    if (ch_corrupt[p][m] == 3) begin
+      vi = ch_noise_i[p][m] >= 0 ? 3 * LVL : -3 * LVL;
+      vq = ch_noise_q[p][m] >= 0 ? 3 * LVL : -3 * LVL;
+    end else if (ch_corrupt[p][m] == 1) begin
       ti = -vq;
       tq = vi;
       vi = ti;
@@ -391,6 +410,9 @@ module tb_crx_pilot;
     end else if (ch_corrupt[p][m] == 2) begin
       vi = LVL;
       vq = -LVL;
+    end else if (ch_corrupt[p][m] == 4) begin
+      vi = vi / 3;
+      vq = vq / 3;
     end
     for (int r = 0; r < ch_quad[p][m]; r++) begin
       ti = -vq;
@@ -482,6 +504,7 @@ module tb_crx_pilot;
   int n_checked_syms;
   int drop_word;
   int loss_word;
+  int first_locked;
   bit locked_at_release[MAX_WORDS];
 
   // Constant offsets of unit A and unit B
@@ -519,6 +542,8 @@ module tb_crx_pilot;
       check(w == a_ev_count, "A releases words in order");
       a_ev_count++;
       locked_at_release[w] = a_state == CRX_ST_LOCKED;
+      if (a_state == CRX_ST_LOCKED && first_locked < 0) first_locked = w;
+      acq_model_step(w);
       rec_ev[w] = {
         a_ev_flags,
         a_ev_lane_ok,
@@ -550,7 +575,8 @@ module tb_crx_pilot;
 
   // Feedback of unit A against the channel
   task automatic check_feedback(input int w);
-    int m, n, src;
+    int m, n, src, k0;
+    bit dd_exp;
     logic [1:0] quad[2];
     logic [1:0] pilot[2];
     logic dd[2];
@@ -566,6 +592,10 @@ module tb_crx_pilot;
     lane[1] = a_fb_lane_y;
     for (int p = 0; p < 2; p++) begin
       check(int'(lane[p]) == (sc_lane + sc_delay[p]) % SYMS, "feedback lane is the raw pilot lane");
+      k0 = w + ((sc_lane + sc_delay[p]) % SYMS + common_delay() - sc_delay[p]) / SYMS;
+      dd_exp = !word_flagged(w) && !region_erased(k0) && !region_erased(k0 + 1);
+      check(dd[p] == dd_exp, $sformatf("feedback dd of output %0d word %0d: %0d, expected %0d", p, w,
+                                       dd[p], dd_exp));
       if (dd[p]) begin
         m = SYMS * w + int'(lane[p]);
         n = tx_index(m - sc_delay[p]);
@@ -595,7 +625,7 @@ module tb_crx_pilot;
   end
 
   task automatic check_word(input int w);
-    int m, n, got_i, got_q, unerased, erased;
+    int m, n, got_i, got_q, unerased, erased, region;
     bit flagged;
     unerased = 0;
     erased = 0;
@@ -603,8 +633,7 @@ module tb_crx_pilot;
       check(&a_pil_erase, $sformatf("word %0d not released in LOCKED is erased", w));
       return;
     end
-    flagged = |word_flags[w] || |word_outlier[w] ||
-        (w > 0 && common_delay() != 0 && (|word_flags[w-1] || |word_outlier[w-1]));
+    flagged = word_flagged(w) || (w > 0 && common_delay() != 0 && word_flagged(w - 1));
     if (flagged) check(&a_pil_erase, $sformatf("flagged word %0d is erased", w));
     for (int j = 0; j < SYMS; j++) begin
       m = SYMS * w + j;
@@ -614,8 +643,18 @@ module tb_crx_pilot;
         if (!(sc_drop_n >= 0 && w >= drop_word && n_lock_gain < 2)) begin
           check(int'(a_pil_lane) == j, $sformatf("pilot lane of word %0d", w));
         end
+        if (!flagged && sc_drop_n < 0) begin
+          check(a_pil_erase[j] == (region_erased(w) || region_erased(w + 1)), $sformatf(
+                "pilot lane erase of word %0d", w));
+        end
         continue;
       end
+      if (!flagged && sc_drop_n < 0) begin
+        region = j < (sc_lane + common_delay()) % SYMS ? w : w + 1;
+        check(a_pil_erase[j] == region_erased(region), $sformatf(
+              "erase of word %0d lane %0d in region %0d", w, j, region));
+      end
+      if (!flagged && sc_drop_n < 0) check_turn(w, j, n);
       if (a_pil_erase[j]) begin
         erased++;
         continue;
@@ -638,6 +677,149 @@ module tb_crx_pilot;
       check(unerased == 0, $sformatf("no unerased symbol after the sample slip, word %0d", w));
     end
   endtask
+
+  // Every data symbol turned by the quadrant at the pilot before its region
+  task automatic check_turn(input int w, input int j, input int n);
+    int lane_common, e, a, m, k, m_ref, q, vi, vq, ti, got_i, got_q;
+    logic [19:0] sym;
+    lane_common = (sc_lane + common_delay()) % SYMS;
+    k = j < lane_common ? w - 1 : w;
+    for (int p = 0; p < 2; p++) begin
+      e = sc_src[0] == p ? 0 : 1;
+      a = SYMS * w + j;
+      m = a - (common_delay() - sc_delay[e]);
+      m_ref = SYMS * k + lane_common - (common_delay() - sc_delay[e]);
+      if (m_ref < 0) continue;
+      q = ch_quad[e][m] - (track_lag[e][k] >= 0 ? track_lag[e][k] : ch_quad[e][m_ref]);
+      q = (q + 4) % 4;
+      vi = tx_i[p][n];
+      vq = tx_q[p][n];
+      for (int r = 0; r < q; r++) begin
+        ti = -vq;
+        vq = vi;
+        vi = ti;
+      end
+      sym = p == 0 ? a_pil_x[20*j+:20] : a_pil_y[20*j+:20];
+      got_i = level(int'($signed(sym[9:0])));
+      got_q = level(int'($signed(sym[19:10])));
+      check(got_i == vi && got_q == vq, $sformatf(
+            "turn of word %0d lane %0d pol %0d: got (%0d,%0d) expected (%0d,%0d)", w, j, p, got_i, got_q,
+            vi, vq));
+    end
+  endtask
+
+  // Acquisition reference from the chapter's rules, driven by unit A's events
+  int m_state;
+  int m_state_cnt;
+  int m_acq_cnt;
+  bit m_win[$];
+  int m_win_cnt;
+  int m_cma_words;
+  int m_sync_timeout;
+  int m_acq_timeout;
+  int m_loss_limit;
+  bit m_hold;
+  bit [5:0] m_pulses;
+  bit [5:0] m_pulses_q;
+  int m_n_reinit_all;
+  int m_n_sync_timeout;
+
+  task automatic acq_model_reset();
+    m_state = CRX_ST_CMA;
+    m_state_cnt = 0;
+    m_acq_cnt = 0;
+    m_win.delete();
+    m_win_cnt = 0;
+    m_cma_words = 0;
+    m_sync_timeout = 0;
+    m_acq_timeout = 0;
+    m_loss_limit = 0;
+    m_hold = 0;
+    m_n_reinit_all = 0;
+    m_n_sync_timeout = 0;
+  endtask
+
+  task automatic acq_model_step(input int w);
+    bit take, restart, ev, timeout, change, enter_locked, reinit_all, reinit_y;
+    int next, sc_inc, ac_inc, win_new;
+    check(int'(a_state) == m_state, $sformatf("acquisition state at release %0d: %0d, expected %0d", w,
+                                             a_state, m_state));
+    take = (w % 64) == 0;
+    if (take) begin
+      m_cma_words = cfg_cma_words;
+      m_sync_timeout = cfg_sync_timeout;
+      m_acq_timeout = cfg_acq_timeout;
+      m_loss_limit = cfg_loss_limit;
+      m_hold = a_cfg_hold;
+    end
+    restart = take && a_cfg_restart;
+    sc_inc = m_state_cnt < 65535 ? m_state_cnt + 1 : m_state_cnt;
+    ac_inc = m_state != CRX_ST_LOCKED && m_acq_cnt < 65535 ? m_acq_cnt + 1 : m_acq_cnt;
+    ev = a_ev_disagree || a_ev_slip;
+    win_new = m_win_cnt + ev - (m_win.size() == CRX_LOSS_WINDOW ? int'(m_win[0]) : 0);
+    next = m_state;
+    reinit_all = 0;
+    reinit_y = 0;
+    timeout = 0;
+    if (restart) begin
+      next = CRX_ST_CMA;
+      reinit_all = 1;
+    end else if (m_hold) begin
+      next = CRX_ST_CMA;
+    end else if (m_state != CRX_ST_LOCKED && m_acq_timeout != 0 && ac_inc >= m_acq_timeout) begin
+      next = CRX_ST_CMA;
+      reinit_all = 1;
+      timeout = 1;
+      m_n_reinit_all++;
+    end else if (m_state == CRX_ST_LOCKED && a_ev_flags[CRX_WFLAG_LOS]) begin
+      next = CRX_ST_CMA;
+    end else if (m_state == CRX_ST_LOCKED && m_loss_limit != 0 && win_new >= m_loss_limit) begin
+      next = CRX_ST_CMA;
+    end else if (m_state == CRX_ST_CMA && sc_inc >= (m_cma_words == 0 ? 1 : m_cma_words)) begin
+      next = CRX_ST_LANE;
+    end else if (m_state == CRX_ST_LANE && a_ev_lane_ok) begin
+      next = CRX_ST_SYNC;
+    end else if (m_state == CRX_ST_SYNC && a_ev_sync_ok) begin
+      next = CRX_ST_LOCKED;
+    end else if (m_state == CRX_ST_SYNC && a_ev_singular) begin
+      next = CRX_ST_CMA;
+      reinit_y = 1;
+    end else if (m_state == CRX_ST_SYNC && m_sync_timeout != 0 && sc_inc >= m_sync_timeout) begin
+      next = CRX_ST_LANE;
+      m_n_sync_timeout++;
+    end
+    change = next != m_state;
+    enter_locked = change && next == CRX_ST_LOCKED;
+    m_state_cnt = (restart || m_hold || timeout || change) ? 0 : sc_inc;
+    if (restart || m_hold || timeout || enter_locked) m_acq_cnt = 0;
+    else if (m_state != CRX_ST_LOCKED) m_acq_cnt = ac_inc;
+    if (enter_locked) begin
+      m_win.delete();
+      m_win_cnt = 0;
+    end else if (m_state == CRX_ST_LOCKED) begin
+      if (m_win.size() == CRX_LOSS_WINDOW) void'(m_win.pop_front());
+      m_win.push_back(ev);
+      m_win_cnt = win_new;
+    end
+    m_pulses = {
+      restart,
+      reinit_all,
+      reinit_y,
+      reinit_all,
+      enter_locked,
+      m_state == CRX_ST_LOCKED && next != CRX_ST_LOCKED
+    };
+    m_state = next;
+  endtask
+
+  // One-cycle outputs in the cycle after the release
+  always @(posedge clk) begin
+    if (rst_n && a_ev_valid) m_pulses_q <= m_pulses;
+    if (rst_n) begin
+      check({a_restart, a_reinit_all, a_reinit_y, a_freq_reload, a_gain, a_loss} ==
+            (a_ev_d ? m_pulses_q : 6'd0), "acquisition one-cycle outputs");
+    end
+  end
 
   // Unit B against unit A, word by word
   always @(posedge clk) begin
@@ -709,6 +891,8 @@ module tb_crx_pilot;
     b_ev_count = 0;
     lock_word = -1;
     loss_word = -1;
+    first_locked = -1;
+    acq_model_reset();
     n_lock_gain = 0;
     n_lock_loss = 0;
     n_singular = 0;
@@ -762,6 +946,23 @@ module tb_crx_pilot;
     end
   endtask
 
+  // A step on output X whose third confirming pilot is not a corner: three
+  // disagreements, then the slip confirmed at the next pilot
+  task automatic plan_lagging_slip(input int i);
+    int k, old_quad;
+    k = i + (sc_lane + common_delay()) / SYMS;
+    old_quad = ch_quad[0][raw_pilot(0, i)];
+    for (int n = raw_pilot(0, i); n < MAX_SYMS; n++) ch_quad[0][n] = (ch_quad[0][n] + 1) % 4;
+    ch_corrupt[0][raw_pilot(0, i + 2)] = 4;
+    for (int d = 0; d < 3; d++) begin
+      exp_dis[k+d] = 1'b1;
+      track_lag[0][k+d] = old_quad;
+    end
+    exp_slip[k+3] = 1'b1;
+    n_exp_dis += 3;
+    n_exp_slip += 1;
+  endtask
+
   task automatic defaults();
     cfg_lane_margin = 8'd32;
     cfg_slip_confirm = 2'd2;
@@ -769,7 +970,8 @@ module tb_crx_pilot;
     cfg_sync_timeout = 16'd64;
     cfg_acq_timeout = 16'd0;
     cfg_loss_limit = 4'd15;
-    cfg_hold_cma = 1'b0;
+    hold_blocks = 0;
+    sc_random_pilots_x = 1'b0;
     restart_block = -1;
     sc_singular = 1'b0;
     sc_drop_n = -1;
@@ -783,9 +985,14 @@ module tb_crx_pilot;
   endtask
 
   // Checks common to the scenarios with injected steps and pilots
-  task automatic check_slips(input string name, input int extra_dis);
-    check(lock_word >= 0 && lock_word <= lock_bound(), $sformatf("%s: lock at word %0d within %0d",
-                                                                  name, lock_word, lock_bound()));
+  task automatic check_slips(input string name, input int extra_dis, input bit exact_lock = 1'b1);
+    if (exact_lock) begin
+      check(first_locked == int'(cfg_cma_words) + 288 + 4 + CRX_SYNC_PILOTS, $sformatf(
+            "%s: first LOCKED release %0d", name, first_locked));
+    end
+    // A disturbed sync pilot delays the lock by at most eight pilots
+    check(lock_word >= 0 && lock_word <= lock_bound() + (exact_lock ? 0 : 8), $sformatf(
+          "%s: lock at word %0d within %0d", name, lock_word, lock_bound()));
     check(n_slip_seen == n_exp_slip, $sformatf("%s: %0d slips for %0d injected", name, n_slip_seen,
                                                n_exp_slip));
     check(n_dis_seen == n_exp_dis + extra_dis, $sformatf("%s: %0d disagreements for %0d injected",
@@ -840,6 +1047,9 @@ module tb_crx_pilot;
     plan_steps(380, 8, 0);
     add_bad_pilot(0, 560, 1);
     add_bad_pilot(1, 575, 1);
+    plan_lagging_slip(590);
+    word_flags[610] = 2'b10;
+    word_outlier[618] = 2'b01;
     run("swap_skew1_wrap");
     check(a_swap == 1'b1, "swap_skew1_wrap: outputs swapped");
     check(a_skew == 2'd1, "swap_skew1_wrap: skew of one symbol");
@@ -870,9 +1080,12 @@ module tb_crx_pilot;
     sc_src[1] = 0;
     build_tx(sc_lane);
     plan_steps(380, 8, 2);
+    // Delay the lock of output Y, so that output X waits locked
+    ch_corrupt[1][raw_pilot(1, 312)] = 1;
     run("swap_skew2");
     check(a_swap == 1'b1 && a_skew == 2'd2, "swap_skew2: swap, skew of two symbols");
-    check_slips("swap_skew2", 0);
+    check(first_locked > int'(cfg_cma_words) + 288 + 4 + CRX_SYNC_PILOTS, "swap_skew2: Y locks late");
+    check_slips("swap_skew2", 0, 1'b0);
 
     // Both outputs on one polarization, then Y re-initialized
     defaults();
@@ -906,6 +1119,22 @@ module tb_crx_pilot;
     check(n_lock_gain == 2, "sample_slip: lock regained on the new lane");
     check(a_lane_x == 5'(sc_lane - 1) && a_lane_y == 5'(sc_lane - 1), "sample_slip: new pilot lane");
     check(n_unerased_wrong == 0, "sample_slip: no wrong unerased symbol");
+
+    // Random pilots on X: sync timeouts, a hold at the start and an acquisition timeout
+    defaults();
+    sc_words = 1300;
+    sc_lane = 12;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    cfg_sync_timeout = 16'd40;
+    cfg_acq_timeout = 16'd1000;
+    hold_blocks = 2;
+    build_tx(sc_lane);
+    for (int i = 0; i < MAX_WORDS - 2; i++) ch_corrupt[0][raw_pilot(0, i)] = 3;
+    run("timeouts");
+    check(n_lock_gain == 0, "timeouts: no lock");
+    check(m_n_sync_timeout >= 2 && m_n_reinit_all == 1, $sformatf(
+          "timeouts: %0d sync timeouts and %0d acquisition timeouts", m_n_sync_timeout, m_n_reinit_all));
 
     // Lanes three symbols apart fail the search
     defaults();
