@@ -350,7 +350,7 @@ module imt_crx_pilot (
       .lock_pred   (lock_pred_y)
   );
 
-  wire       both_locked = sync_run && locked_next_x && locked_next_y && !(locked_x && locked_y);
+  wire       both_locked = sync_run && locked_next_x && locked_next_y;
   wire       sync_ok = both_locked && lock_poly_x != lock_poly_y;
   wire       singular = both_locked && lock_poly_x == lock_poly_y;
 
