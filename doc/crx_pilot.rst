@@ -316,7 +316,8 @@ Events and status
 -----------------
 
 ``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
-the state that produces it. The status outputs hold:
+the state that produces it, and every event bit and ``pil_fb_dd_*`` are 0
+while ``pil_ev_valid`` is low. The status outputs hold:
 
 .. list-table::
    :header-rows: 1

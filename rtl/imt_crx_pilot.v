@@ -307,8 +307,6 @@ module imt_crx_pilot (
   // PRBS checkers
   wire       sync_run = rel_valid && acq_sync;
   wire       sync_clear = rel_valid && !acq_sync;
-  wire       locked_x;
-  wire       locked_y;
   wire       locked_next_x;
   wire       locked_next_y;
   wire       lock_poly_x;
@@ -327,7 +325,6 @@ module imt_crx_pilot (
       .sync_clear  (sync_clear),
       .pilot_corner(pilot_x_1[1:0]),
       .pilot_ok    (pilot_x_1[2]),
-      .locked      (locked_x),
       .locked_next (locked_next_x),
       .lock_poly   (lock_poly_x),
       .lock_rot    (lock_rot_x),
@@ -342,7 +339,6 @@ module imt_crx_pilot (
       .sync_clear  (sync_clear),
       .pilot_corner(pilot_y_1[1:0]),
       .pilot_ok    (pilot_y_1[2]),
-      .locked      (locked_y),
       .locked_next (locked_next_y),
       .lock_poly   (lock_poly_y),
       .lock_rot    (lock_rot_y),
@@ -473,9 +469,9 @@ module imt_crx_pilot (
   assign pil_fb_quad_y = !acq_lock ? 2'd0 : (wrap_y ? quad_next_y : quad_cur_y);
   assign pil_fb_pilot_x = !acq_lock ? 2'd0 : {fb_pred_x[0], fb_pred_x[1]};
   assign pil_fb_pilot_y = !acq_lock ? 2'd0 : {fb_pred_y[0], fb_pred_y[1]};
-  assign pil_fb_dd_x      = acq_lock && !rel_bad &&
+  assign pil_fb_dd_x      = rel_valid && acq_lock && !rel_bad &&
       (wrap_x ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
-  assign pil_fb_dd_y      = acq_lock && !rel_bad &&
+  assign pil_fb_dd_y      = rel_valid && acq_lock && !rel_bad &&
       (wrap_y ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
 
   // Status

@@ -9,7 +9,6 @@ module imt_crx_pilot_sync (
     input wire [1:0] pilot_corner,
     input wire       pilot_ok,
 
-    output reg        locked,
     output wire       locked_next,
     output wire       lock_poly,
     output wire [1:0] lock_rot,
@@ -28,7 +27,8 @@ module imt_crx_pilot_sync (
   reg     [           2:0] chk_fill    [0:PIL_HYP-1];
   reg     [ PIL_RUN_W-1:0] chk_run     [0:PIL_HYP-1];
 
-  // Winning hypothesis and its generator
+  // Lock, winning hypothesis and its generator
+  reg                      locked;
   reg     [ PIL_HYP_W-1:0] hyp;
   reg     [CRX_PRBS_W-1:0] gen;
 

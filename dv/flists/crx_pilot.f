@@ -4,4 +4,7 @@ rtl/imt_crx_pilot_sync.v
 rtl/imt_crx_pilot_track.v
 rtl/imt_crx_pilot.v
 rtl/imt_crx_acq.v
+dv/checkers/imt_chk_pkg.sv
+dv/crx/checkers/imt_crx_pilot_checker.sv
+dv/crx/checkers/imt_crx_acq_checker.sv
 dv/crx/units/pilot/tb_crx_pilot.sv

@@ -1066,8 +1066,11 @@ module tb_crx_pilot;
     plan_steps(380, 8, 3);
     add_bad_pilot(0, 560, 2);
     add_bad_pilot(1, 575, 2);
+    word_flags[600] = 2'b01;
     run("skew2_confirm1");
     check(a_swap == 1'b0 && a_skew == 2'd2, "skew2_confirm1: no swap, skew of two symbols");
+    check(n_lock_loss == 1 && loss_word >= 600 && loss_word <= 602, $sformatf(
+          "skew2_confirm1: lock lost at once by the loss-of-signal word, at %0d", loss_word));
     check_slips("skew2_confirm1", 0);
 
     // Y two symbols late with a swap, steps on one output only

@@ -1,0 +1,186 @@
+// Pilot unit assertions
+
+module imt_crx_pilot_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       bps_valid,
+    input logic [1:0] acq_state,
+    input logic       rel_valid,
+    input logic [1:0] delay,
+    input logic       delay_y,
+    input logic       wrap_x,
+    input logic       wrap_y,
+    input logic [4:0] lane_x,
+    input logic [4:0] lane_y,
+    input logic [4:0] lane_common,
+    input logic [1:0] delay_x_sel,
+    input logic [1:0] delay_y_sel,
+    input logic [1:0] dec_next_x,
+    input logic [1:0] dec_next_y,
+    input logic [1:0] dec_cur_x,
+    input logic [1:0] dec_cur_y,
+    input logic       locked_x,
+    input logic       locked_y,
+
+    input logic        pil_valid,
+    input logic [15:0] pil_tag,
+    input logic [ 4:0] pil_lane,
+    input logic [20:0] pil_erase,
+    input logic        pil_fb_valid,
+    input logic [15:0] pil_fb_tag,
+    input logic        pil_fb_dd_x,
+    input logic        pil_fb_dd_y,
+    input logic        pil_ev_valid,
+    input logic [15:0] pil_ev_tag,
+    input logic        pil_ev_lane_ok,
+    input logic        pil_ev_lane_fail,
+    input logic        pil_ev_sync_ok,
+    input logic        pil_ev_singular,
+    input logic        pil_ev_disagree,
+    input logic        pil_ev_slip
+);
+
+  localparam logic [1:0] ST_LANE = 2'd1;
+  localparam logic [1:0] ST_SYNC = 2'd2;
+  localparam logic [1:0] ST_LOCKED = 2'd3;
+  localparam int LANES = 21;
+
+  // Count the arriving words up to the depth of the line
+  int arrived_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) arrived_q <= 0;
+    else if (bps_valid && arrived_q < 4) arrived_q <= arrived_q + 1;
+  end
+
+  // One release per word arriving beyond the fourth, one cycle later
+  a_release_per_word :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $past(rst_n) |-> pil_ev_valid == ($past(bps_valid) && $past(arrived_q) == 4));
+
+  // Constant offsets of the three outputs
+  a_feedback_with_events :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_fb_valid == pil_ev_valid && (!pil_ev_valid || pil_fb_tag == pil_ev_tag));
+  a_word_after_events :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $past(rst_n) |-> pil_valid == $past(pil_ev_valid));
+  a_word_tag :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_valid |-> pil_tag == $past(pil_ev_tag));
+
+  // No unerased symbol unless released in LOCKED
+  a_erased_unless_locked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (pil_valid && $past(acq_state) != ST_LOCKED) |-> &pil_erase);
+  a_dd_only_locked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (pil_fb_dd_x || pil_fb_dd_y) |-> (pil_fb_valid && acq_state == ST_LOCKED));
+
+  // Events only in a release and in the state that makes them
+  a_events_in_state :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    ((pil_ev_lane_ok || pil_ev_lane_fail) |-> (pil_ev_valid && acq_state == ST_LANE))
+    and ((pil_ev_sync_ok || pil_ev_singular) |-> (pil_ev_valid && acq_state == ST_SYNC))
+    and ((pil_ev_slip || pil_ev_disagree) |-> (pil_ev_valid && acq_state == ST_LOCKED)));
+  a_events_exclusive :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      {pil_ev_lane_ok, pil_ev_lane_fail}
+  ) && $onehot0(
+      {pil_ev_sync_ok, pil_ev_singular}
+  ));
+
+  // Alignment selects: one delay per output, and at most one output delayed
+  a_delay_x_select_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot(
+      {delay_x_sel == 2'd0, delay_x_sel == 2'd1, delay_x_sel == 2'd2}
+  ));
+  a_delay_y_select_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot(
+      {delay_y_sel == 2'd0, delay_y_sel == 2'd1, delay_y_sel == 2'd2}
+  ));
+  a_one_output_delayed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      {delay_x_sel != 2'd0, delay_y_sel != 2'd0}
+  ) && (!delay_y || delay != 2'd0));
+  a_wrap_select_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      {wrap_x, wrap_y}
+  ) && (!wrap_x || delay_x_sel != 2'd0) && (!wrap_y || delay_y_sel != 2'd0));
+
+  // Lane result in range and pilots in one common lane
+  a_lanes_in_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    lane_x < LANES && lane_y < LANES && lane_common < LANES && (!pil_valid || pil_lane < LANES));
+  a_common_lane :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    lane_common == (32'(lane_x) + 32'(delay_x_sel)) % LANES
+    && lane_common == (32'(lane_y) + 32'(delay_y_sel)) % LANES);
+
+  // Decision codes legal, and the checkers stop outside SYNC
+  a_decisions_legal :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    dec_cur_x != 2'd3 && dec_cur_y != 2'd3
+    && (!rel_valid || (dec_next_x != 2'd3 && dec_next_y != 2'd3)));
+  a_checkers_cleared :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (rel_valid && acq_state != ST_SYNC) |=> !locked_x && !locked_y);
+
+  c_slip :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_ev_slip);
+  c_disagree :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_ev_disagree);
+  c_singular :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_ev_singular);
+  c_wrap :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    pil_ev_valid && (wrap_x || wrap_y) && acq_state == ST_LOCKED);
+
+endmodule
+
+bind imt_crx_pilot imt_crx_pilot_checker u_crx_pilot_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bps_valid       (bps_valid),
+    .acq_state       (acq_state),
+    .rel_valid       (rel_valid),
+    .delay           (delay),
+    .delay_y         (delay_y),
+    .wrap_x          (wrap_x),
+    .wrap_y          (wrap_y),
+    .lane_x          (lane_x),
+    .lane_y          (lane_y),
+    .lane_common     (lane_common),
+    .delay_x_sel     (delay_x_sel),
+    .delay_y_sel     (delay_y_sel),
+    .dec_next_x      (dec_next_x),
+    .dec_next_y      (dec_next_y),
+    .dec_cur_x       (dec_cur_x),
+    .dec_cur_y       (dec_cur_y),
+    .locked_x        (u_sync_x.locked),
+    .locked_y        (u_sync_y.locked),
+    .pil_valid       (pil_valid),
+    .pil_tag         (pil_tag),
+    .pil_lane        (pil_lane),
+    .pil_erase       (pil_erase),
+    .pil_fb_valid    (pil_fb_valid),
+    .pil_fb_tag      (pil_fb_tag),
+    .pil_fb_dd_x     (pil_fb_dd_x),
+    .pil_fb_dd_y     (pil_fb_dd_y),
+    .pil_ev_valid    (pil_ev_valid),
+    .pil_ev_tag      (pil_ev_tag),
+    .pil_ev_lane_ok  (pil_ev_lane_ok),
+    .pil_ev_lane_fail(pil_ev_lane_fail),
+    .pil_ev_sync_ok  (pil_ev_sync_ok),
+    .pil_ev_singular (pil_ev_singular),
+    .pil_ev_disagree (pil_ev_disagree),
+    .pil_ev_slip     (pil_ev_slip)
+);
