@@ -273,7 +273,15 @@ pilot k-1 does not erase region k.
 
 Released word w holds the end of region w in lanes 0..L-1 and the start of
 region w+1 in lanes L+1..20. Lanes 0..L-1 of output p are turned by its
-quadrant at pilot w-1 and lanes L..20 by its quadrant at pilot w. The pilot
+quadrant at pilot w-1 and lanes L..20 by its quadrant at pilot w.
+
+These two quadrants form a register pair per output, and every released
+word, in any state, is turned by the pair as it stands at the start of its
+release. A LOCKED release w moves the pair from (pilot w-1, pilot w) to
+(pilot w, pilot w+1). A sync release loads (r_p, r_p) at its end, so the
+sync word itself is turned by the pair from before. A restart clears the
+pair to (0, 0), and in every other release the pair holds, so after a lock
+loss the erased words are turned by the last pair of the LOCKED state. The pilot
 lane's erase bit is set if either region is erased. Then the outputs are
 swapped if the swap is set: ``pil_x`` carries equalizer output Y and
 ``pil_y`` output X.
@@ -341,8 +349,10 @@ while ``pil_ev_valid`` is low. The status outputs hold:
      - 1 if X holds poly 1 at the last sync
      - 0
 
-``acq_restart`` returns the lane result, the status, the quadrants and the
-polys to their reset values at the clock edge that ends its cycle.
+A restart returns the lane result, the status, the quadrants and the polys
+to their reset values at the end of the first release after the
+``acq_restart`` pulse. That release (word w+1 for a restart decided at
+word w) still uses the values from before the restart.
 
 Local settings
 --------------

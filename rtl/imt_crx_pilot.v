@@ -221,6 +221,20 @@ module imt_crx_pilot (
     end
   end
 
+  // Apply a restart at the next release, so that the word it lands on does not depend on gaps
+  reg  restart_pending;
+  wire restart_apply = rel_valid && (acq_restart || restart_pending);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending <= 1'b0;
+    end else if (rel_valid) begin
+      restart_pending <= 1'b0;
+    end else if (acq_restart) begin
+      restart_pending <= 1'b1;
+    end
+  end
+
   // Lane search
   wire       lane_report;
   wire       res_ok;
@@ -268,7 +282,7 @@ module imt_crx_pilot (
       delay_y     <= 1'b0;
       wrap_x      <= 1'b0;
       wrap_y      <= 1'b0;
-    end else if (acq_restart) begin
+    end else if (restart_apply) begin
       lane_x      <= 5'd0;
       lane_y      <= 5'd0;
       lane_common <= 5'd0;
@@ -378,7 +392,7 @@ module imt_crx_pilot (
       .rst_n        (rst_n),
       .track_run    (track_run),
       .track_load   (sync_ok),
-      .track_restart(acq_restart),
+      .track_restart(restart_apply),
       .confirm      (confirm),
       .load_poly    (lock_poly_x),
       .load_rot     (lock_rot_x),
@@ -407,7 +421,7 @@ module imt_crx_pilot (
       .rst_n        (rst_n),
       .track_run    (track_run),
       .track_load   (sync_ok),
-      .track_restart(acq_restart),
+      .track_restart(restart_apply),
       .confirm      (confirm),
       .load_poly    (lock_poly_y),
       .load_rot     (lock_rot_y),

@@ -570,6 +570,10 @@ module tb_crx_pilot;
       end
       if (a_ev_slip && sc_drop_n < 0) check(!exp_dis[w+1], "no slip on a disturbed pilot");
       if (a_ev_valid && a_state == CRX_ST_LOCKED) check_feedback(w);
+      if (restart_block >= 0 && w > 64 * restart_block && w < 64 * restart_block + 100) begin
+        check((w == 64 * restart_block + 1) == (a_fb_lane_x == 5'(sc_lane + sc_delay[0])), $sformatf(
+              "lane kept at the first release after the restart and cleared after it, word %0d", w));
+      end
     end
   end
 
@@ -1029,6 +1033,9 @@ module tb_crx_pilot;
     word_flags[606] = 2'b10;
     word_outlier[612] = 2'b10;
     restart_block = 10;
+    // Pause unit B after the word that releases the restart word
+    b_pause_word[n_pause] = 64 * restart_block + 4;
+    n_pause++;
     run("steps");
     check(n_restart_pulse == 1, "steps: one restart pulse");
     check(n_lock_loss == 1 && n_lock_gain == 2, "steps: lock lost by the restart and regained");
