@@ -139,7 +139,8 @@ power P2, the largest sum among the other 20 lanes. An output passes when
 
 ``64 * P_b > (64 + m) * P2``
 
-computed exactly, m being the margin of the local settings (below). Equal
+computed exactly, m being the margin of the local settings (below) as it
+stands at the release with n = 255. Equal
 sums therefore never pass. Let l_x and l_y be the best lanes and
 s = (l_y - l_x) mod 21.
 
@@ -167,9 +168,9 @@ s = (l_y - l_x) mod 21.
      -
      -
 
-The result is reported at the release with n = 287, 32 releases after the
+The result is reported at the release with n = 295, 40 releases after the
 last sum, after which n returns to 0 and a new search starts if S stays
-LANE. The release with n = 287 gives ``pil_ev_lane_ok`` if both outputs
+LANE. The release with n = 295 gives ``pil_ev_lane_ok`` if both outputs
 pass and s is within CRX_ALIGN_MAX (2) of 0 mod 21, and
 ``pil_ev_lane_fail`` otherwise. On success the lane result (l_x, l_y, d,
 which output is delayed, L) takes effect from the next release. A failed

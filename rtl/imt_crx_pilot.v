@@ -75,9 +75,16 @@ module imt_crx_pilot (
     reg signed [CRX_SYM_W-1:0] sym_i;
     reg signed [CRX_SYM_W-1:0] sym_q;
     reg outer;
+    integer j;
     begin
-      sym_i = word[lane*CRX_CSYM_W+:CRX_SYM_W];
-      sym_q = word[lane*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+      sym_i = {CRX_SYM_W{1'b0}};
+      sym_q = {CRX_SYM_W{1'b0}};
+      for (j = 0; j < CRX_SYMS; j = j + 1) begin
+        if (lane == j[CRX_LANE_W-1:0]) begin
+          sym_i = word[j*CRX_CSYM_W+:CRX_SYM_W];
+          sym_q = word[j*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+        end
+      end
       outer = (sym_i >= LVL_OUTER || sym_i <= LVL_OUTER_NEG) && (sym_q >= LVL_OUTER || sym_q <= LVL_OUTER_NEG);
       pilot_read = {outer, sym_q[CRX_SYM_W-1], sym_i[CRX_SYM_W-1] ^ sym_q[CRX_SYM_W-1]};
     end
@@ -181,24 +188,24 @@ module imt_crx_pilot (
     end
   end
 
-  // Square the lanes of the arriving word
+  // Square the lanes of the arriving word in its release cycle
   reg [21*PIL_POW_W-1:0] pow_x;
   reg [21*PIL_POW_W-1:0] pow_y;
 
   genvar g;
   generate
     for (g = 0; g < CRX_SYMS; g = g + 1) begin : g_pow
-      wire signed [  CRX_SYM_W-1:0] x_i = bps_x[g*CRX_CSYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] x_q = bps_x[g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] y_i = bps_y[g*CRX_CSYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] y_q = bps_y[g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] x_i = line_x[0][g*CRX_CSYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] x_q = line_x[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] y_i = line_y[0][g*CRX_CSYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] y_q = line_y[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
       wire signed [2*CRX_SYM_W-1:0] x_ii = x_i * x_i;
       wire signed [2*CRX_SYM_W-1:0] x_qq = x_q * x_q;
       wire signed [2*CRX_SYM_W-1:0] y_ii = y_i * y_i;
       wire signed [2*CRX_SYM_W-1:0] y_qq = y_q * y_q;
 
       always @(posedge clk) begin
-        if (bps_valid) begin
+        if (rel_valid) begin
           pow_x[g*PIL_POW_W+:PIL_POW_W] <= x_ii[PIL_POW_W-1:0] + x_qq[PIL_POW_W-1:0];
           pow_y[g*PIL_POW_W+:PIL_POW_W] <= y_ii[PIL_POW_W-1:0] + y_qq[PIL_POW_W-1:0];
         end

@@ -23,15 +23,18 @@ module imt_crx_pilot_lane (
   `include "imt_crx_pilot.vh"
 
   localparam integer SEQ_SCAN_END = CRX_SYMS;
-  localparam integer SEQ_MUL_BEGIN = CRX_SYMS + 1;
-  localparam integer SEQ_MUL_STEPS = PIL_MARGIN_W / 2;
-  localparam integer SEQ_PASS = SEQ_MUL_BEGIN + SEQ_MUL_STEPS;
+  localparam integer SEQ_MUL_LOAD = CRX_SYMS + 1;
+  localparam integer SEQ_ABSORB = SEQ_MUL_LOAD + PIL_MARGIN_W + 1;
+  localparam integer SEQ_PASS = SEQ_ABSORB + 1;
   localparam integer SEQ_DONE = SEQ_PASS + 1;
+  localparam integer PROD_LO_W = PIL_PROD_W / 2;
+  localparam integer PROD_HI_W = PIL_PROD_W - PROD_LO_W;
   localparam [PIL_LANE_CNT_W-1:0] CNT_WORDS = CRX_LANE_WORDS[PIL_LANE_CNT_W-1:0];
   localparam [PIL_LANE_CNT_W-1:0] CNT_LAST_SUM = CNT_WORDS - 1'b1;
   localparam [PIL_LANE_CNT_W-1:0] CNT_REPORT = PIL_LANE_REPORT[PIL_LANE_CNT_W-1:0];
   localparam [PIL_SEQ_W-1:0] SEQ_SCAN_END_C = SEQ_SCAN_END[PIL_SEQ_W-1:0];
-  localparam [PIL_SEQ_W-1:0] SEQ_MUL_BEGIN_C = SEQ_MUL_BEGIN[PIL_SEQ_W-1:0];
+  localparam [PIL_SEQ_W-1:0] SEQ_MUL_LOAD_C = SEQ_MUL_LOAD[PIL_SEQ_W-1:0];
+  localparam [PIL_SEQ_W-1:0] SEQ_ABSORB_C = SEQ_ABSORB[PIL_SEQ_W-1:0];
   localparam [PIL_SEQ_W-1:0] SEQ_PASS_C = SEQ_PASS[PIL_SEQ_W-1:0];
   localparam [PIL_SEQ_W-1:0] SEQ_DONE_C = SEQ_DONE[PIL_SEQ_W-1:0];
   localparam [4:0] LANE_LAST = CRX_SYMS[4:0] - 5'd1;
@@ -59,12 +62,29 @@ module imt_crx_pilot_lane (
     end
   end
 
+  // Add one cycle after the release, so the state decode does not meet the adders
+  reg add_en;
+  reg add_first;
+  reg add_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_en    <= 1'b0;
+      add_first <= 1'b0;
+      add_last  <= 1'b0;
+    end else begin
+      add_en    <= lane_run && lane_add;
+      add_first <= lane_first;
+      add_last  <= lane_last_sum;
+    end
+  end
+
   // Sum the lane powers of the arriving words
   integer j;
   always @(posedge clk) begin
-    if (lane_run && lane_add) begin
+    if (add_en) begin
       for (j = 0; j < CRX_SYMS; j = j + 1) begin
-        if (lane_first) begin
+        if (add_first) begin
           sum_x[j] <= {{(PIL_SUM_W - PIL_POW_W) {1'b0}}, pow_x[j*PIL_POW_W+:PIL_POW_W]};
           sum_y[j] <= {{(PIL_SUM_W - PIL_POW_W) {1'b0}}, pow_y[j*PIL_POW_W+:PIL_POW_W]};
         end else begin
@@ -83,7 +103,7 @@ module imt_crx_pilot_lane (
     if (!rst_n) begin
       seq_cnt  <= {PIL_SEQ_W{1'b0}};
       seq_busy <= 1'b0;
-    end else if (lane_run && lane_last_sum) begin
+    end else if (add_en && add_last) begin
       seq_cnt  <= {PIL_SEQ_W{1'b0}};
       seq_busy <= 1'b1;
     end else if (seq_busy) begin
@@ -108,11 +128,27 @@ module imt_crx_pilot_lane (
     end
   end
 
+  integer k;
   always @(posedge clk) begin
     if (seq_scan) begin
-      cand_x    <= sum_x[seq_cnt];
-      cand_y    <= sum_y[seq_cnt];
-      cand_lane <= seq_cnt;
+      for (k = 0; k < CRX_SYMS; k = k + 1) begin
+        if (seq_cnt == k[PIL_SEQ_W-1:0]) begin
+          cand_x <= sum_x[k];
+          cand_y <= sum_y[k];
+        end
+      end
+      cand_lane <= seq_cnt[4:0];
+    end
+  end
+
+  // Keep the margin of the release that made the last sum
+  reg [PIL_MARGIN_W-1:0] seq_margin;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_margin <= {PIL_MARGIN_W{1'b0}};
+    end else if (lane_run && lane_last_sum) begin
+      seq_margin <= margin;
     end
   end
 
@@ -154,32 +190,77 @@ module imt_crx_pilot_lane (
     end
   end
 
-  // Multiply the second power by the margin, two bits per cycle
-  reg [PIL_PROD_W-1:0] prod_x;
-  reg [PIL_PROD_W-1:0] prod_y;
+  // Multiply the second power by the margin, one bit per cycle
+  // The product is kept as two halves with the carry between them taken one
+  // cycle late, so no cycle holds a full-width adder. A last cycle adds the
+  // final carry.
+  reg                     mul_load;
+  reg                     mul_step;
+  reg                     mul_absorb;
+  reg  [  PIL_PROD_W-1:0] mul_base_x;
+  reg  [  PIL_PROD_W-1:0] mul_base_y;
+  reg  [PIL_MARGIN_W-1:0] mul_bits;
+  reg  [   PROD_LO_W-1:0] prod_lo_x;
+  reg  [   PROD_LO_W-1:0] prod_lo_y;
+  reg  [   PROD_HI_W-1:0] prod_hi_x;
+  reg  [   PROD_HI_W-1:0] prod_hi_y;
+  reg                     carry_x;
+  reg                     carry_y;
 
-  wire seq_mul = seq_busy && seq_cnt >= SEQ_MUL_BEGIN_C && seq_cnt < SEQ_PASS_C;
-  wire [1:0] mul_step = seq_cnt[1:0] - SEQ_MUL_BEGIN[1:0];
-  wire [1:0] mul_bits = margin[{mul_step, 1'b0}+:2];
-  wire [4:0] mul_shift = {2'b00, mul_step, 1'b0};
-  wire [PIL_PROD_W-1:0] second_x_ext = {{(PIL_PROD_W - PIL_SUM_W) {1'b0}}, second_x};
-  wire [PIL_PROD_W-1:0] second_y_ext = {{(PIL_PROD_W - PIL_SUM_W) {1'b0}}, second_y};
-  wire [PIL_PROD_W-1:0] part_x = (mul_bits[0] ? (second_x_ext << mul_shift) : {PIL_PROD_W{1'b0}})
-      + (mul_bits[1] ? (second_x_ext << (mul_shift + 5'd1)) : {PIL_PROD_W{1'b0}});
-  wire [PIL_PROD_W-1:0] part_y = (mul_bits[0] ? (second_y_ext << mul_shift) : {PIL_PROD_W{1'b0}})
-      + (mul_bits[1] ? (second_y_ext << (mul_shift + 5'd1)) : {PIL_PROD_W{1'b0}});
+  wire [   PIL_SEQ_W-1:0] seq_next = seq_cnt + 1'b1;
 
-  always @(posedge clk) begin
-    if (seq_mul) begin
-      if (seq_cnt == SEQ_MUL_BEGIN_C) begin
-        prod_x <= (second_x_ext << 6) + part_x;
-        prod_y <= (second_y_ext << 6) + part_y;
-      end else begin
-        prod_x <= prod_x + part_x;
-        prod_y <= prod_y + part_y;
-      end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_load   <= 1'b0;
+      mul_step   <= 1'b0;
+      mul_absorb <= 1'b0;
+    end else begin
+      mul_load   <= seq_busy && seq_next == SEQ_MUL_LOAD_C;
+      mul_step   <= seq_busy && seq_next > SEQ_MUL_LOAD_C && seq_next < SEQ_ABSORB_C;
+      mul_absorb <= seq_busy && seq_next == SEQ_ABSORB_C;
     end
   end
+
+  wire [PIL_PROD_W-1:0] second_x_ext = {{(PIL_PROD_W - PIL_SUM_W) {1'b0}}, second_x};
+  wire [PIL_PROD_W-1:0] second_y_ext = {{(PIL_PROD_W - PIL_SUM_W) {1'b0}}, second_y};
+  wire [PIL_PROD_W-1:0] second_x_scaled = second_x_ext << 6;
+  wire [PIL_PROD_W-1:0] second_y_scaled = second_y_ext << 6;
+  wire [PIL_PROD_W-1:0] part_x = mul_bits[0] ? mul_base_x : {PIL_PROD_W{1'b0}};
+  wire [PIL_PROD_W-1:0] part_y = mul_bits[0] ? mul_base_y : {PIL_PROD_W{1'b0}};
+  wire [PROD_LO_W:0] sum_lo_x = {1'b0, prod_lo_x} + {1'b0, part_x[PROD_LO_W-1:0]};
+  wire [PROD_LO_W:0] sum_lo_y = {1'b0, prod_lo_y} + {1'b0, part_y[PROD_LO_W-1:0]};
+
+  always @(posedge clk) begin
+    if (mul_load) begin
+      mul_base_x <= second_x_ext;
+      mul_base_y <= second_y_ext;
+      mul_bits   <= seq_margin;
+      prod_lo_x  <= second_x_scaled[PROD_LO_W-1:0];
+      prod_lo_y  <= second_y_scaled[PROD_LO_W-1:0];
+      prod_hi_x  <= second_x_scaled[PIL_PROD_W-1:PROD_LO_W];
+      prod_hi_y  <= second_y_scaled[PIL_PROD_W-1:PROD_LO_W];
+      carry_x    <= 1'b0;
+      carry_y    <= 1'b0;
+    end else if (mul_step) begin
+      mul_base_x <= mul_base_x << 1;
+      mul_base_y <= mul_base_y << 1;
+      mul_bits <= mul_bits >> 1;
+      prod_lo_x <= sum_lo_x[PROD_LO_W-1:0];
+      prod_lo_y <= sum_lo_y[PROD_LO_W-1:0];
+      carry_x <= sum_lo_x[PROD_LO_W];
+      carry_y <= sum_lo_y[PROD_LO_W];
+      prod_hi_x <= prod_hi_x + part_x[PIL_PROD_W-1:PROD_LO_W] + {{(PROD_HI_W - 1) {1'b0}}, carry_x};
+      prod_hi_y <= prod_hi_y + part_y[PIL_PROD_W-1:PROD_LO_W] + {{(PROD_HI_W - 1) {1'b0}}, carry_y};
+    end else if (mul_absorb) begin
+      carry_x   <= 1'b0;
+      carry_y   <= 1'b0;
+      prod_hi_x <= prod_hi_x + {{(PROD_HI_W - 1) {1'b0}}, carry_x};
+      prod_hi_y <= prod_hi_y + {{(PROD_HI_W - 1) {1'b0}}, carry_y};
+    end
+  end
+
+  wire [PIL_PROD_W-1:0] prod_x = {prod_hi_x, prod_lo_x};
+  wire [PIL_PROD_W-1:0] prod_y = {prod_hi_y, prod_lo_y};
 
   // Apply the margin and the alignment rule
   wire [PIL_PROD_W-1:0] best_x_scaled = {{(PIL_PROD_W - PIL_SUM_W) {1'b0}}, best_x} << 6;

@@ -6,8 +6,8 @@
 localparam integer PIL_POW_W        = 20;
 localparam integer PIL_SUM_W        = 28;
 localparam integer PIL_LANE_CNT_W   = 9;
-localparam integer PIL_LANE_REPORT  = 287;
-localparam integer PIL_SEQ_W        = 5;
+localparam integer PIL_LANE_REPORT  = 295;
+localparam integer PIL_SEQ_W        = 6;
 localparam integer PIL_MARGIN_W     = 8;
 localparam integer PIL_MARGIN_ONE   = 64;
 localparam integer PIL_PROD_W       = PIL_SUM_W + PIL_MARGIN_W + 1;

@@ -12,6 +12,9 @@ module tb_crx_pilot;
   localparam int MAX_EVENTS = 64;
   localparam int NOISE = 6;
   localparam int MIN_CHECKS = 150000;
+  // The lane search reports at its 296th release, and a checker needs 4 pilots before its first check
+  localparam int LANE_RELEASES = 296;
+  localparam int CHECKER_FILL = 4;
 
   // Clock and resets
   logic clk = 1'b0;
@@ -930,9 +933,9 @@ module tb_crx_pilot;
              n_erased_syms, n_checked_syms);
   endtask
 
-  // Lock bound: CMA words, the lane search with its report, 4 fill and 16 correct pilots
+  // Lock bound: CMA words, the lane search with its report, the checker fill and 16 correct pilots
   function automatic int lock_bound();
-    return int'(cfg_cma_words) + 288 + CRX_PILOT_DELAY + CRX_SYNC_PILOTS + 4;
+    return int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS + 4;
   endfunction
 
   // Quarter-turn steps at every symbol position, spaced by gap words
@@ -991,7 +994,7 @@ module tb_crx_pilot;
   // Checks common to the scenarios with injected steps and pilots
   task automatic check_slips(input string name, input int extra_dis, input bit exact_lock = 1'b1);
     if (exact_lock) begin
-      check(first_locked == int'(cfg_cma_words) + 288 + 4 + CRX_SYNC_PILOTS, $sformatf(
+      check(first_locked == int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS, $sformatf(
             "%s: first LOCKED release %0d", name, first_locked));
     end
     // A disturbed sync pilot delays the lock by at most eight pilots
@@ -1091,10 +1094,10 @@ module tb_crx_pilot;
     build_tx(sc_lane);
     plan_steps(380, 8, 2);
     // Delay the lock of output Y, so that output X waits locked
-    ch_corrupt[1][raw_pilot(1, 312)] = 1;
+    ch_corrupt[1][raw_pilot(1, 320)] = 1;
     run("swap_skew2");
     check(a_swap == 1'b1 && a_skew == 2'd2, "swap_skew2: swap, skew of two symbols");
-    check(first_locked > int'(cfg_cma_words) + 288 + 4 + CRX_SYNC_PILOTS, "swap_skew2: Y locks late");
+    check(first_locked > int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS, "swap_skew2: Y locks late");
     check_slips("swap_skew2", 0, 1'b0);
 
     // Both outputs on one polarization, then Y re-initialized
