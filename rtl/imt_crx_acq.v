@@ -48,10 +48,6 @@ module imt_crx_acq (
   reg              hold_local;
 
   wire             cfg_take = pil_ev_valid && pil_ev_tag[5:0] == 6'd0;
-  wire [CNT_W-1:0] cma_words = cfg_take ? cfg_cma_words : cma_words_local;
-  wire [CNT_W-1:0] sync_timeout = cfg_take ? cfg_sync_timeout : sync_timeout_local;
-  wire [CNT_W-1:0] acq_timeout = cfg_take ? cfg_acq_timeout : acq_timeout_local;
-  wire [      3:0] loss_limit = cfg_take ? cfg_loss_limit : loss_limit_local;
   wire             hold = cfg_take ? cfg_hold_cma : hold_local;
   wire             restart = cfg_take && cfg_restart;
 
@@ -88,19 +84,34 @@ module imt_crx_acq (
   wire [CNT_W-1:0] state_cnt_inc = &state_cnt ? state_cnt : state_cnt + 1'b1;
   wire [CNT_W-1:0] acq_cnt_inc = &acq_cnt ? acq_cnt : acq_cnt + 1'b1;
   wire loss_event = pil_ev_disagree || pil_ev_slip;
-  wire [      WIN_CNT_W-1:0] loss_cnt_inc = loss_cnt + {{(WIN_CNT_W - 1) {1'b0}}, loss_event}
-      - {{(WIN_CNT_W - 1) {1'b0}}, loss_win[CRX_LOSS_WINDOW-1]};
-  wire [CNT_W-1:0] cma_need = cma_words == {CNT_W{1'b0}} ? {{(CNT_W - 1) {1'b0}}, 1'b1} : cma_words;
+  wire [WIN_CNT_W-1:0] loss_cnt_keep = loss_cnt - {{(WIN_CNT_W - 1) {1'b0}}, loss_win[CRX_LOSS_WINDOW-1]};
+  wire [WIN_CNT_W-1:0] loss_cnt_event = loss_cnt_keep + 1'b1;
+  wire [WIN_CNT_W-1:0] loss_cnt_inc = loss_event ? loss_cnt_event : loss_cnt_keep;
+
+  // Compare the counts with the new and the held settings, and with both outcomes of the
+  // loss event, ahead of the release, so that the late inputs only select
+  wire timeout_cfg = cfg_acq_timeout != {CNT_W{1'b0}} && acq_cnt_inc >= cfg_acq_timeout;
+  wire timeout_local = acq_timeout_local != {CNT_W{1'b0}} && acq_cnt_inc >= acq_timeout_local;
+  wire cma_cfg = state_cnt_inc >= cfg_cma_words && state_cnt_inc != {CNT_W{1'b0}};
+  wire cma_local = state_cnt_inc >= cma_words_local && state_cnt_inc != {CNT_W{1'b0}};
+  wire sync_cfg = cfg_sync_timeout != {CNT_W{1'b0}} && state_cnt_inc >= cfg_sync_timeout;
+  wire sync_local = sync_timeout_local != {CNT_W{1'b0}} && state_cnt_inc >= sync_timeout_local;
+  wire loss_keep_cfg = cfg_loss_limit != 4'd0 && loss_cnt_keep >= {3'd0, cfg_loss_limit};
+  wire loss_event_cfg = cfg_loss_limit != 4'd0 && loss_cnt_event >= {3'd0, cfg_loss_limit};
+  wire loss_keep_local = loss_limit_local != 4'd0 && loss_cnt_keep >= {3'd0, loss_limit_local};
+  wire loss_event_local = loss_limit_local != 4'd0 && loss_cnt_event >= {3'd0, loss_limit_local};
+  wire loss_hit_cfg = loss_event ? loss_event_cfg : loss_keep_cfg;
+  wire loss_hit_local = loss_event ? loss_event_local : loss_keep_local;
 
   // Rules in their order
-  wire rule_timeout = !st_locked && acq_timeout != {CNT_W{1'b0}} && acq_cnt_inc >= acq_timeout;
+  wire rule_timeout = !st_locked && (cfg_take ? timeout_cfg : timeout_local);
   wire rule_los = st_locked && pil_ev_flags[CRX_WFLAG_LOS];
-  wire rule_loss = st_locked && loss_limit != 4'd0 && loss_cnt_inc >= {3'd0, loss_limit};
-  wire rule_cma = st_cma && state_cnt_inc >= cma_need;
+  wire rule_loss = st_locked && (cfg_take ? loss_hit_cfg : loss_hit_local);
+  wire rule_cma = st_cma && (cfg_take ? cma_cfg : cma_local);
   wire rule_lane = st_lane && pil_ev_lane_ok;
   wire rule_sync = st_sync && pil_ev_sync_ok;
   wire rule_singular = st_sync && pil_ev_singular;
-  wire rule_sync_timeout = st_sync && sync_timeout != {CNT_W{1'b0}} && state_cnt_inc >= sync_timeout;
+  wire rule_sync_timeout = st_sync && (cfg_take ? sync_cfg : sync_local);
 
   reg [CRX_ST_W-1:0] state_next;
   reg reinit_all_next;
@@ -156,16 +167,18 @@ module imt_crx_acq (
         state_cnt <= state_cnt_inc;
       end
 
-      if (restart || hold || reinit_all_next || enter_locked) begin
+      // A LOCKED release holds the count at 0, the same as a clear on entering LOCKED
+      if (restart || hold || reinit_all_next || st_locked) begin
         acq_cnt <= {CNT_W{1'b0}};
-      end else if (!st_locked) begin
+      end else begin
         acq_cnt <= acq_cnt_inc;
       end
 
-      if (enter_locked) begin
+      // Clear the window at every release outside LOCKED, which leaves it empty on entry
+      if (!st_locked) begin
         loss_win <= {CRX_LOSS_WINDOW{1'b0}};
         loss_cnt <= {WIN_CNT_W{1'b0}};
-      end else if (st_locked) begin
+      end else begin
         loss_win <= {loss_win[CRX_LOSS_WINDOW-2:0], loss_event};
         loss_cnt <= loss_cnt_inc;
       end
