@@ -69,6 +69,12 @@ gap-free input. ``pil_valid`` is high in cycle t+2 with released word w.
 The first four words after the datapath reset release nothing. Every later
 word releases exactly one word, in order.
 
+Note that the events and the feedback are combinational outputs of the
+release cycle, so the path from the delay line through the pilot decisions
+to the acquisition state closes within one cycle. Synthesis of the pilot
+unit and the acquisition unit together at 2.5 ns, slow corner, before
+layout, leaves 324 ps of slack on it.
+
 .. list-table::
    :header-rows: 1
 
@@ -363,3 +369,74 @@ of a word whose tag is a multiple of CRX_COMMIT_WORDS, and that release
 already uses the new copy. After the datapath reset the copy is m = 0 and
 C = 2. A lane margin of 32 (best lane 1.5 times the second) suits 16QAM with
 corner pilots. With C = 1 every disagreement is a slip.
+
+Unit testbench
+--------------
+
+The unit testbench (``dv/crx/units/pilot/tb_crx_pilot.sv``) drives two copies
+of the pilot unit, each with its own acquisition unit, from the same word
+sequence. Copy A gets a word every cycle. Copy B gets random valid gaps and
+a 12-cycle pause after a chosen word of every injected event, so each event
+meets every position of the delay line. Every event, feedback value and
+released word of B must equal that of A bit for bit.
+
+The testbench builds the words itself: 16QAM data and PRBS pilots on the
+grid of L, a noise of at most 6 codes per component, a pilot lane, a whole
+symbol delay per equalizer output, a source polarization per output and a
+quadrant per raw symbol. All expected values come from that stimulus:
+
+* Every data symbol of a LOCKED word, erased or not, decides to the sent
+  symbol turned by the channel quadrant minus the tracked quadrant of the
+  pilot before its region, and so an unerased one to the sent symbol.
+* Every erase bit equals the region rule applied to the injected slips and
+  disturbed pilots, and flagged words are erased whole.
+* One slip event per injected step at the pilot the step first reaches, one
+  disagreement per disturbed pilot, and no other event.
+* The feedback lane, quadrant, pilot bits and DD bit of each output.
+* The acquisition state at every release and every one-cycle output,
+  against a reference of the rules of the chapter "Acquisition control".
+* The first LOCKED release at its exact word, and the release and output
+  offsets of 1 and 2 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Contents
+   * - steps
+     - Quarter, half and three-quarter turns at each of the 21 symbol
+       positions on X, Y or both, pilots turned by a quarter and pilots off
+       the corners, an outlier, a saturated word, then a restart and a new
+       lock
+   * - swap_skew1_wrap
+     - Swapped outputs, Y one symbol late with the pilot in lane 20, so the
+       delayed pilot wraps into the next word, SLIP_CONFIRM 3, and a slip
+       whose third confirming pilot is not a corner
+   * - skew2_confirm1
+     - X two symbols late, pilot wrapping, SLIP_CONFIRM 1, a loss-of-signal
+       word that drops lock at once
+   * - swap_skew2
+     - Swapped outputs two symbols apart, steps on Y only, one output
+       locking eight pilots after the other
+   * - singular
+     - Both outputs on the X polarization, singularity, Y re-initialized by
+       the testbench at the acquisition unit's request, then lock
+   * - sample_slip
+     - One symbol dropped after lock: no unerased symbol until the lock is
+       lost, lock lost within the loss window, lock regained on the new lane
+   * - timeouts
+     - Random pilots on X: hold at the start, sync timeouts and one
+       acquisition timeout
+   * - skew3_fails
+     - Outputs three symbols apart: every lane search fails
+
+The test passes with more than 150,000 checks and no error. It was run with
+the simulator on seeds 1 to 5, with a random start state of each unit, and
+with Verilator (``--binary --timing --assert``). The bound checkers
+``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
+
+The testbench does not check the lane powers and the margin arithmetic
+bit for bit (only the outcome on clear cases), nor words whose pilot lane
+has moved after a sample slip. Those are left to the comparison with the
+reference model.
+
