@@ -323,8 +323,9 @@ p, whose pilot is aligned pilot k = w + wrap_p.
        output clears the bit of both)
 
 For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
-counts as erased if the rotation of pilot w+2 against T at pilot w+1 is not
-0. Either outcome of that decision erases the region then, so the rule is
+counts as erased if pilot w+2 is invalid or its rotation against T at pilot
+w+1 is not 0, or if the decision at pilot w+1 is a disagreement. Every
+outcome of the pending decision then erases the region, so the rule is
 exact.
 
 Events and status
