@@ -184,3 +184,70 @@ bind imt_crx_pilot imt_crx_pilot_checker u_crx_pilot_checker (
     .pil_ev_disagree (pil_ev_disagree),
     .pil_ev_slip     (pil_ev_slip)
 );
+
+// Checker selection of one output
+
+module imt_crx_pilot_sync_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sync_run,
+    input logic       locked,
+    input logic [7:0] chk_hit,
+    input logic [2:0] hit_hyp
+);
+
+  // The winner is a checker that reached the run, and no lower one did
+  a_winner_hit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (sync_run && !locked && chk_hit != 8'd0) |-> chk_hit[hit_hyp]
+    && (chk_hit & ((8'd1 << hit_hyp) - 8'd1)) == 8'd0);
+
+endmodule
+
+bind imt_crx_pilot_sync imt_crx_pilot_sync_checker u_crx_pilot_sync_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .sync_run(sync_run),
+    .locked  (locked),
+    .chk_hit (chk_hit),
+    .hit_hyp (hit_hyp)
+);
+
+// Quadrant tracker of one output
+
+module imt_crx_pilot_track_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       track_run,
+    input logic       track_load,
+    input logic       ok_1,
+    input logic [1:0] dec_next,
+    input logic [1:0] quad_cur,
+    input logic [1:0] quad_next
+);
+
+  localparam logic [1:0] DEC_SLIP = 2'd1;
+
+  // The quadrant moves only on a confirmed slip, and never on an invalid pilot
+  a_quad_moves_on_slip :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    track_run |-> (quad_next != quad_cur) == (dec_next == DEC_SLIP));
+  a_no_slip_on_invalid :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (track_run && !ok_1) |-> dec_next != DEC_SLIP);
+  a_load_or_run :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    !(track_run && track_load));
+
+endmodule
+
+bind imt_crx_pilot_track imt_crx_pilot_track_checker u_crx_pilot_track_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .track_run (track_run),
+    .track_load(track_load),
+    .ok_1      (ok_1),
+    .dec_next  (dec_next),
+    .quad_cur  (quad_cur),
+    .quad_next (quad_next)
+);
