@@ -882,14 +882,7 @@ module tb_crx_pilot;
   end
 
   // Run one scenario
-  task automatic run(input string name);
-    int guard;
-    scenario = name;
-    $display("scenario %s: lane %0d delays %0d %0d sources %0d %0d confirm %0d words %0d", name,
-             sc_lane, sc_delay[0], sc_delay[1], sc_src[0], sc_src[1], cfg_slip_confirm, sc_words);
-    rst_n = 1'b0;
-    run_a = 1'b0;
-    run_b = 1'b0;
+  task automatic clear_run_state();
     a_sent = 0;
     b_sent = 0;
     a_released = 0;
@@ -914,11 +907,42 @@ module tb_crx_pilot;
       rec_have[w] = 1'b0;
       locked_at_release[w] = 1'b0;
     end
+  endtask
+
+  // Run one scenario, optionally after a reset in the middle of traffic
+  task automatic run(input string name, input bit mid_reset = 1'b0);
+    int guard;
+    scenario = name;
+    $display("scenario %s: lane %0d delays %0d %0d sources %0d %0d confirm %0d words %0d%s", name,
+             sc_lane, sc_delay[0], sc_delay[1], sc_src[0], sc_src[1], cfg_slip_confirm, sc_words,
+             mid_reset ? ", reset in mid-traffic" : "");
+    rst_n = 1'b0;
+    run_a = 1'b0;
+    run_b = 1'b0;
+    clear_run_state();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    run_a = 1'b1;
-    run_b = 1'b1;
+    if (mid_reset) begin
+      // Send words, reset between clock edges, and send word 0 in the first cycle after
+      run_a = 1'b1;
+      run_b = 1'b1;
+      repeat (40) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b0;
+      // Sample before the next edge, so a synchronous reset would still show the old values
+      @(posedge clk);
+      check(!a_pil_valid && !a_ev_valid && !b_pil_valid && !b_ev_valid && a_state == CRX_ST_CMA
+            && !a_gain && !a_restart, "outputs cleared at once by the reset");
+      clear_run_state();
+      repeat (2) @(posedge clk);
+      check(!a_pil_valid && !a_ev_valid && !b_pil_valid && !b_ev_valid, "no output during the reset");
+      @(negedge clk);
+      rst_n = 1'b1;
+    end else begin
+      run_a = 1'b1;
+      run_b = 1'b1;
+    end
     guard = 0;
     while ((b_released < sc_words - 4 || a_released < sc_words - 4) && guard < 20 * sc_words) begin
       @(posedge clk);
@@ -1060,7 +1084,7 @@ module tb_crx_pilot;
     plan_lagging_slip(590);
     word_flags[610] = 2'b10;
     word_outlier[618] = 2'b01;
-    run("swap_skew1_wrap");
+    run("swap_skew1_wrap", 1'b1);
     check(a_swap == 1'b1, "swap_skew1_wrap: outputs swapped");
     check(a_skew == 2'd1, "swap_skew1_wrap: skew of one symbol");
     check_slips("swap_skew1_wrap", 0);
@@ -1111,7 +1135,7 @@ module tb_crx_pilot;
     sc_src[1] = 0;
     sc_src_y_after = 1;
     build_tx(sc_lane);
-    run("singular");
+    run("singular", 1'b1);
     check(n_singular == 1 && n_reinit_y == 1, "singular: one singularity and one Y re-initialization");
     check(n_lock_gain == 1 && lock_word > lock_bound(), "singular: lock after the re-initialization");
     check(n_unerased_wrong == 0, "singular: no wrong unerased symbol");
@@ -1144,7 +1168,7 @@ module tb_crx_pilot;
     hold_blocks = 2;
     build_tx(sc_lane);
     for (int i = 0; i < MAX_WORDS - 2; i++) ch_corrupt[0][raw_pilot(0, i)] = 3;
-    run("timeouts");
+    run("timeouts", 1'b1);
     check(n_lock_gain == 0, "timeouts: no lock");
     check(m_n_sync_timeout >= 2 && m_n_reinit_all == 1, $sformatf(
           "timeouts: %0d sync timeouts and %0d acquisition timeouts", m_n_sync_timeout, m_n_reinit_all));
