@@ -126,35 +126,35 @@ module imt_crx_pilot (
   wire acq_lock = acq_state == CRX_ST_LOCKED[CRX_ST_W-1:0];
 
   reg [PIL_FILL_W-1:0] fill_cnt;
-  reg rel_valid;
+  reg pil_rel_s1;
   reg [7:0] margin_local;
   reg [1:0] confirm_local;
 
   // Delay line of raw words
-  reg [CRX_SYM_BUS_W-1:0] line_x[0:CRX_PILOT_DELAY-1];
-  reg [CRX_SYM_BUS_W-1:0] line_y[0:CRX_PILOT_DELAY-1];
-  reg [CRX_TAG_W-1:0] line_tag[0:CRX_PILOT_DELAY-1];
-  reg [CRX_WFLAG_W-1:0] line_flags[0:CRX_PILOT_DELAY-1];
-  reg [1:0] line_outlier[0:CRX_PILOT_DELAY-1];
+  reg [CRX_SYM_BUS_W-1:0] pil_line_x[0:CRX_PILOT_DELAY-1];
+  reg [CRX_SYM_BUS_W-1:0] pil_line_y[0:CRX_PILOT_DELAY-1];
+  reg [CRX_TAG_W-1:0] pil_line_tag[0:CRX_PILOT_DELAY-1];
+  reg [CRX_WFLAG_W-1:0] pil_line_flags[0:CRX_PILOT_DELAY-1];
+  reg [1:0] pil_line_outlier[0:CRX_PILOT_DELAY-1];
 
-  reg [CRX_SYM_BUS_W-1:0] rel_x;
-  reg [CRX_SYM_BUS_W-1:0] rel_y;
-  reg [CRX_TAG_W-1:0] rel_tag;
-  reg [CRX_WFLAG_W-1:0] rel_flags;
-  reg [1:0] rel_outlier;
-  reg [TAIL_SYMS*CRX_CSYM_W-1:0] tail_x;
-  reg [TAIL_SYMS*CRX_CSYM_W-1:0] tail_y;
-  reg prev_bad;
+  reg [CRX_SYM_BUS_W-1:0] pil_x_s1;
+  reg [CRX_SYM_BUS_W-1:0] pil_y_s1;
+  reg [CRX_TAG_W-1:0] pil_tag_s1;
+  reg [CRX_WFLAG_W-1:0] pil_flags_s1;
+  reg [1:0] pil_outlier_s1;
+  reg [TAIL_SYMS*CRX_CSYM_W-1:0] pil_tail_x_s1;
+  reg [TAIL_SYMS*CRX_CSYM_W-1:0] pil_tail_y_s1;
+  reg pil_prev_bad_s1;
 
-  wire rel_bad = rel_flags[CRX_WFLAG_LOS] || rel_flags[CRX_WFLAG_SAT] || |rel_outlier;
+  wire pil_bad_s1 = pil_flags_s1[CRX_WFLAG_LOS] || pil_flags_s1[CRX_WFLAG_SAT] || |pil_outlier_s1;
 
   // Count the first words, which release nothing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_cnt  <= {PIL_FILL_W{1'b0}};
-      rel_valid <= 1'b0;
+      fill_cnt   <= {PIL_FILL_W{1'b0}};
+      pil_rel_s1 <= 1'b0;
     end else begin
-      rel_valid <= bps_valid && fill_cnt == FILL_FULL;
+      pil_rel_s1 <= bps_valid && fill_cnt == FILL_FULL;
       if (bps_valid && fill_cnt != FILL_FULL) begin
         fill_cnt <= fill_cnt + 1'b1;
       end
@@ -165,56 +165,56 @@ module imt_crx_pilot (
   integer d;
   always @(posedge clk) begin
     if (bps_valid) begin
-      line_x[0]       <= bps_x;
-      line_y[0]       <= bps_y;
-      line_tag[0]     <= bps_tag;
-      line_flags[0]   <= bps_flags;
-      line_outlier[0] <= {bps_outlier_y, bps_outlier_x};
+      pil_line_x[0]       <= bps_x;
+      pil_line_y[0]       <= bps_y;
+      pil_line_tag[0]     <= bps_tag;
+      pil_line_flags[0]   <= bps_flags;
+      pil_line_outlier[0] <= {bps_outlier_y, bps_outlier_x};
       for (d = 1; d < CRX_PILOT_DELAY; d = d + 1) begin
-        line_x[d]       <= line_x[d-1];
-        line_y[d]       <= line_y[d-1];
-        line_tag[d]     <= line_tag[d-1];
-        line_flags[d]   <= line_flags[d-1];
-        line_outlier[d] <= line_outlier[d-1];
+        pil_line_x[d]       <= pil_line_x[d-1];
+        pil_line_y[d]       <= pil_line_y[d-1];
+        pil_line_tag[d]     <= pil_line_tag[d-1];
+        pil_line_flags[d]   <= pil_line_flags[d-1];
+        pil_line_outlier[d] <= pil_line_outlier[d-1];
       end
-      rel_x       <= line_x[CRX_PILOT_DELAY-1];
-      rel_y       <= line_y[CRX_PILOT_DELAY-1];
-      rel_tag     <= line_tag[CRX_PILOT_DELAY-1];
-      rel_flags   <= line_flags[CRX_PILOT_DELAY-1];
-      rel_outlier <= line_outlier[CRX_PILOT_DELAY-1];
-      tail_x      <= rel_x[CRX_SYM_BUS_W-1-:TAIL_SYMS*CRX_CSYM_W];
-      tail_y      <= rel_y[CRX_SYM_BUS_W-1-:TAIL_SYMS*CRX_CSYM_W];
-      prev_bad    <= rel_bad;
+      pil_x_s1        <= pil_line_x[CRX_PILOT_DELAY-1];
+      pil_y_s1        <= pil_line_y[CRX_PILOT_DELAY-1];
+      pil_tag_s1      <= pil_line_tag[CRX_PILOT_DELAY-1];
+      pil_flags_s1    <= pil_line_flags[CRX_PILOT_DELAY-1];
+      pil_outlier_s1  <= pil_line_outlier[CRX_PILOT_DELAY-1];
+      pil_tail_x_s1   <= pil_x_s1[CRX_SYM_BUS_W-1-:TAIL_SYMS*CRX_CSYM_W];
+      pil_tail_y_s1   <= pil_y_s1[CRX_SYM_BUS_W-1-:TAIL_SYMS*CRX_CSYM_W];
+      pil_prev_bad_s1 <= pil_bad_s1;
     end
   end
 
   // Square the lanes of the arriving word in its release cycle
-  reg [21*PIL_POW_W-1:0] pow_x;
-  reg [21*PIL_POW_W-1:0] pow_y;
+  reg [CRX_SYMS*PIL_POW_W-1:0] pil_pow_x_s2;
+  reg [CRX_SYMS*PIL_POW_W-1:0] pil_pow_y_s2;
 
   genvar g;
   generate
     for (g = 0; g < CRX_SYMS; g = g + 1) begin : g_pow
-      wire signed [  CRX_SYM_W-1:0] x_i = line_x[0][g*CRX_CSYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] x_q = line_x[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] y_i = line_y[0][g*CRX_CSYM_W+:CRX_SYM_W];
-      wire signed [  CRX_SYM_W-1:0] y_q = line_y[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] x_i = pil_line_x[0][g*CRX_CSYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] x_q = pil_line_x[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] y_i = pil_line_y[0][g*CRX_CSYM_W+:CRX_SYM_W];
+      wire signed [  CRX_SYM_W-1:0] y_q = pil_line_y[0][g*CRX_CSYM_W+CRX_SYM_W+:CRX_SYM_W];
       wire signed [2*CRX_SYM_W-1:0] x_ii = x_i * x_i;
       wire signed [2*CRX_SYM_W-1:0] x_qq = x_q * x_q;
       wire signed [2*CRX_SYM_W-1:0] y_ii = y_i * y_i;
       wire signed [2*CRX_SYM_W-1:0] y_qq = y_q * y_q;
 
       always @(posedge clk) begin
-        if (rel_valid) begin
-          pow_x[g*PIL_POW_W+:PIL_POW_W] <= x_ii[PIL_POW_W-1:0] + x_qq[PIL_POW_W-1:0];
-          pow_y[g*PIL_POW_W+:PIL_POW_W] <= y_ii[PIL_POW_W-1:0] + y_qq[PIL_POW_W-1:0];
+        if (pil_rel_s1) begin
+          pil_pow_x_s2[g*PIL_POW_W+:PIL_POW_W] <= x_ii[PIL_POW_W-1:0] + x_qq[PIL_POW_W-1:0];
+          pil_pow_y_s2[g*PIL_POW_W+:PIL_POW_W] <= y_ii[PIL_POW_W-1:0] + y_qq[PIL_POW_W-1:0];
         end
       end
     end
   endgenerate
 
   // Take the settings at commit words
-  wire cfg_take = rel_valid && rel_tag[5:0] == 6'd0;
+  wire cfg_take = pil_rel_s1 && pil_tag_s1[5:0] == 6'd0;
   wire [7:0] margin = cfg_take ? cfg_lane_margin : margin_local;
   wire [1:0] confirm = cfg_take ? cfg_slip_confirm : confirm_local;
 
@@ -230,12 +230,12 @@ module imt_crx_pilot (
 
   // Apply a restart at the next release, so that the word it lands on does not depend on gaps
   reg  restart_pending;
-  wire restart_apply = rel_valid && (acq_restart || restart_pending);
+  wire restart_apply = pil_rel_s1 && (acq_restart || restart_pending);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending <= 1'b0;
-    end else if (rel_valid) begin
+    end else if (pil_rel_s1) begin
       restart_pending <= 1'b0;
     end else if (acq_restart) begin
       restart_pending <= 1'b1;
@@ -254,11 +254,11 @@ module imt_crx_pilot (
   imt_crx_pilot_lane u_lane (
       .clk        (clk),
       .rst_n      (rst_n),
-      .lane_run   (rel_valid && acq_lane),
-      .lane_clear (rel_valid && !acq_lane),
+      .lane_run   (pil_rel_s1 && acq_lane),
+      .lane_clear (pil_rel_s1 && !acq_lane),
       .margin     (margin),
-      .pow_x      (pow_x),
-      .pow_y      (pow_y),
+      .pow_x      (pil_pow_x_s2),
+      .pow_y      (pil_pow_y_s2),
       .lane_report(lane_report),
       .res_ok     (res_ok),
       .res_lane_x (res_lane_x),
@@ -309,14 +309,14 @@ module imt_crx_pilot (
   end
 
   // Pilots w+1 to w+3 of each output
-  wire [2:0] read_x_0 = pilot_read(rel_x, lane_x);
-  wire [2:0] read_x_1 = pilot_read(line_x[3], lane_x);
-  wire [2:0] read_x_2 = pilot_read(line_x[2], lane_x);
-  wire [2:0] read_x_3 = pilot_read(line_x[1], lane_x);
-  wire [2:0] read_y_0 = pilot_read(rel_y, lane_y);
-  wire [2:0] read_y_1 = pilot_read(line_y[3], lane_y);
-  wire [2:0] read_y_2 = pilot_read(line_y[2], lane_y);
-  wire [2:0] read_y_3 = pilot_read(line_y[1], lane_y);
+  wire [2:0] read_x_0 = pilot_read(pil_x_s1, lane_x);
+  wire [2:0] read_x_1 = pilot_read(pil_line_x[3], lane_x);
+  wire [2:0] read_x_2 = pilot_read(pil_line_x[2], lane_x);
+  wire [2:0] read_x_3 = pilot_read(pil_line_x[1], lane_x);
+  wire [2:0] read_y_0 = pilot_read(pil_y_s1, lane_y);
+  wire [2:0] read_y_1 = pilot_read(pil_line_y[3], lane_y);
+  wire [2:0] read_y_2 = pilot_read(pil_line_y[2], lane_y);
+  wire [2:0] read_y_3 = pilot_read(pil_line_y[1], lane_y);
 
   wire [2:0] pilot_x_1 = wrap_x ? read_x_0 : read_x_1;
   wire [2:0] pilot_x_2 = wrap_x ? read_x_1 : read_x_2;
@@ -326,8 +326,8 @@ module imt_crx_pilot (
   wire [2:0] pilot_y_3 = wrap_y ? read_y_2 : read_y_3;
 
   // PRBS checkers
-  wire       sync_run = rel_valid && acq_sync;
-  wire       sync_clear = rel_valid && !acq_sync;
+  wire       sync_run = pil_rel_s1 && acq_sync;
+  wire       sync_clear = pil_rel_s1 && !acq_sync;
   wire       locked_next_x;
   wire       locked_next_y;
   wire       lock_poly_x;
@@ -372,7 +372,7 @@ module imt_crx_pilot (
   wire       singular = both_locked && lock_poly_x == lock_poly_y;
 
   // Quadrant trackers
-  wire       track_run = rel_valid && acq_lock;
+  wire       track_run = pil_rel_s1 && acq_lock;
   wire [1:0] dec_next_x;
   wire [1:0] dec_next_y;
   wire [1:0] dec_cur_x;
@@ -465,12 +465,12 @@ module imt_crx_pilot (
   wire erase_head = !good_cur_x || !good_cur_y || dis_old;
   wire erase_tail = !good_next_x || !good_next_y || dis_cur;
   wire erase_after = after_bad_x || after_bad_y || dis_next;
-  wire erase_word = !acq_lock || rel_bad || (delay != 2'd0 && prev_bad);
+  wire erase_word = !acq_lock || pil_bad_s1 || (delay != 2'd0 && pil_prev_bad_s1);
 
   // Events
-  assign pil_ev_valid = rel_valid;
-  assign pil_ev_tag = rel_tag;
-  assign pil_ev_flags = rel_flags;
+  assign pil_ev_valid = pil_rel_s1;
+  assign pil_ev_tag = pil_tag_s1;
+  assign pil_ev_flags = pil_flags_s1;
   assign pil_ev_lane_ok = lane_report && res_ok;
   assign pil_ev_lane_fail = lane_report && !res_ok;
   assign pil_ev_sync_ok = sync_ok;
@@ -482,17 +482,17 @@ module imt_crx_pilot (
   wire [1:0] fb_pred_x = wrap_x ? pred_next_x : pred_cur_x;
   wire [1:0] fb_pred_y = wrap_y ? pred_next_y : pred_cur_y;
 
-  assign pil_fb_valid = rel_valid;
-  assign pil_fb_tag = rel_tag;
+  assign pil_fb_valid = pil_rel_s1;
+  assign pil_fb_tag = pil_tag_s1;
   assign pil_fb_lane_x = lane_x;
   assign pil_fb_lane_y = lane_y;
   assign pil_fb_quad_x = !acq_lock ? 2'd0 : (wrap_x ? quad_next_x : quad_cur_x);
   assign pil_fb_quad_y = !acq_lock ? 2'd0 : (wrap_y ? quad_next_y : quad_cur_y);
   assign pil_fb_pilot_x = !acq_lock ? 2'd0 : {fb_pred_x[0], fb_pred_x[1]};
   assign pil_fb_pilot_y = !acq_lock ? 2'd0 : {fb_pred_y[0], fb_pred_y[1]};
-  assign pil_fb_dd_x      = rel_valid && acq_lock && !rel_bad &&
+  assign pil_fb_dd_x      = pil_rel_s1 && acq_lock && !pil_bad_s1 &&
       (wrap_x ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
-  assign pil_fb_dd_y      = rel_valid && acq_lock && !rel_bad &&
+  assign pil_fb_dd_y      = pil_rel_s1 && acq_lock && !pil_bad_s1 &&
       (wrap_y ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
 
   // Status
@@ -506,8 +506,8 @@ module imt_crx_pilot (
   assign pil_skew = delay;
 
   // Align the released word
-  wire [EXT_W-1:0] ext_x = {rel_x, tail_x};
-  wire [EXT_W-1:0] ext_y = {rel_y, tail_y};
+  wire [EXT_W-1:0] ext_x = {pil_x_s1, pil_tail_x_s1};
+  wire [EXT_W-1:0] ext_y = {pil_y_s1, pil_tail_y_s1};
   wire [1:0] delay_x_sel = delay_y ? 2'd0 : delay;
   wire [1:0] delay_y_sel = delay_y ? delay : 2'd0;
   wire [CRX_SYM_BUS_W-1:0] align_x = delay_x_sel == 2'd2 ? ext_x[0+:CRX_SYM_BUS_W] :
@@ -544,13 +544,13 @@ module imt_crx_pilot (
     if (!rst_n) begin
       pil_valid <= 1'b0;
     end else begin
-      pil_valid <= rel_valid;
+      pil_valid <= pil_rel_s1;
     end
   end
 
   always @(posedge clk) begin
-    if (rel_valid) begin
-      pil_tag   <= rel_tag;
+    if (pil_rel_s1) begin
+      pil_tag   <= pil_tag_s1;
       pil_lane  <= lane_common;
       pil_x     <= poly_x ? turn_y : turn_x;
       pil_y     <= poly_x ? turn_x : turn_y;

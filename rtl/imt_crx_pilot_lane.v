@@ -7,8 +7,8 @@ module imt_crx_pilot_lane (
     input wire lane_run,
     input wire lane_clear,
     input wire [7:0] margin,
-    input wire [21*20-1:0] pow_x,
-    input wire [21*20-1:0] pow_y,
+    input wire [419:0] pow_x,
+    input wire [419:0] pow_y,
 
     output wire       lane_report,
     output reg        res_ok,

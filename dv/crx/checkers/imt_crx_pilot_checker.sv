@@ -151,7 +151,7 @@ bind imt_crx_pilot imt_crx_pilot_checker u_crx_pilot_checker (
     .rst_n           (rst_n),
     .bps_valid       (bps_valid),
     .acq_state       (acq_state),
-    .rel_valid       (rel_valid),
+    .rel_valid       (pil_rel_s1),
     .delay           (delay),
     .delay_y         (delay_y),
     .wrap_x          (wrap_x),
