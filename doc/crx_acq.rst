@@ -181,3 +181,13 @@ Reset values
 
 After the datapath reset the state is CMA, all counters and the loss
 window are 0 and every one-cycle output is 0.
+
+Verification
+------------
+
+The pilot unit testbench (chapter "Pilot unit", section "Unit testbench")
+runs two acquisition units and checks the state at every release and every
+one-cycle output against its own reading of the rules above. Its scenarios
+reach every state and rule but the loss limit with a limit of 0 and the
+saturation of the counts.
+

@@ -398,6 +398,10 @@ quadrant per raw symbol. All expected values come from that stimulus:
   against a reference of the rules of the chapter "Acquisition control".
 * The first LOCKED release at its exact word, and the release and output
   offsets of 1 and 2 cycles.
+* In three scenarios the datapath reset is asserted between clock edges in
+  the middle of traffic: every output is cleared before the next edge, no
+  output is valid during the reset, and word 0 is sent in the first cycle
+  after it.
 
 .. list-table::
    :header-rows: 1
