@@ -72,10 +72,10 @@ module imt_crx_adapt (
   localparam integer ERR_DEPTH = CRX_ADAPT_ERR_DEPTH;
   localparam integer ERR_IDX_W = CRX_ADAPT_ERR_IDX_W;
   localparam integer LAP_TAG_W = ERR_IDX_W + LAP_W;
-  localparam integer ERR_ENTRY_W = LAP_W + CTL_W + 2 * ERR_BUS_W;
   localparam integer DELAY = CRX_ADAPT_SAMPLE_DELAY;
   localparam integer PTR_W = CRX_ADAPT_PTR_W;
   localparam integer SAMPLE_W = CRX_SAMPLE_W;
+  localparam integer SAMPLE_BUS_W = CRX_GRAD_BUS_W;
   localparam integer CTAPS = CRX_ADAPT_CTAPS;
   localparam integer ACC_W = CRX_ACC_W;
   localparam integer COMMIT_IDX_W = 6;
@@ -84,7 +84,6 @@ module imt_crx_adapt (
   localparam integer MODE_DD = 1;
   localparam integer MODE_NONE = 2;
   localparam [PTR_W-1:0] FULL = DELAY[PTR_W-1:0];
-  localparam [PTR_W-1:0] LAST_SLOT = FULL - 1'b1;
   localparam [LAP_TAG_W-1:0] DELAY_TAG = DELAY[LAP_TAG_W-1:0];
   localparam [U_W-1:0] U_LOG2_MAX = CRX_U_LOG2_MAX[U_W-1:0];
   localparam [MU_W-1:0] RESET_MU_CMA = 4'd10;
@@ -358,50 +357,74 @@ module imt_crx_adapt (
   endgenerate
 
   // Write the word's errors, or none for a word whose data had been overwritten
-  reg [ERR_ENTRY_W-1:0] err_mem[0:ERR_DEPTH-1];
+  // The errors of each output sit in a memory of their own to keep each array small.
+  reg [LAP_W+CTL_W+ERR_BUS_W-1:0] err_x_mem[0:ERR_DEPTH-1];
+  reg [ERR_BUS_W-1:0] err_y_mem[0:ERR_DEPTH-1];
 
-  wire [2*ERR_BUS_W-1:0] err_both_s5 = err_fresh_s5 ? {err_y_s5, err_x_s5} : {2 * ERR_BUS_W{1'b0}};
+  wire [ERR_BUS_W-1:0] err_x_kept_s5 = err_fresh_s5 ? err_x_s5 : {ERR_BUS_W{1'b0}};
+  wire [ERR_BUS_W-1:0] err_y_kept_s5 = err_fresh_s5 ? err_y_s5 : {ERR_BUS_W{1'b0}};
 
   always @(posedge clk) begin
     if (err_valid_s5) begin
-      err_mem[err_tag_s5[ERR_IDX_W-1:0]] <= {err_tag_s5[ERR_IDX_W+:LAP_W], err_ctl_s5, err_both_s5};
+      err_x_mem[err_tag_s5[ERR_IDX_W-1:0]] <= {
+        err_tag_s5[ERR_IDX_W+:LAP_W], err_ctl_s5, err_x_kept_s5
+      };
+      err_y_mem[err_tag_s5[ERR_IDX_W-1:0]] <= err_y_kept_s5;
     end
   end
 
-  // Keep the gradient samples for the sample delay
-  reg [CRX_GRAD_BUS_W-1:0] samp_mem  [0:DELAY-1];
-  reg [         PTR_W-1:0] samp_ptr;
-  reg [         PTR_W-1:0] samp_fill;
-
-  always @(posedge clk) begin
-    if (in_valid) begin
-      samp_mem[samp_ptr] <= in_grad_samples;
-    end
-  end
+  // Keep the gradient samples for the sample delay in a ring of registers
+  reg [             DELAY-1:0] samp_slot;
+  reg [             PTR_W-1:0] samp_fill;
+  reg [DELAY*SAMPLE_BUS_W-1:0] samp_ring;
+  reg [      SAMPLE_BUS_W-1:0] samp_read;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      samp_ptr  <= {PTR_W{1'b0}};
+      samp_slot <= {{(DELAY - 1) {1'b0}}, 1'b1};
       samp_fill <= {PTR_W{1'b0}};
     end else if (in_valid) begin
-      samp_ptr <= (samp_ptr == LAST_SLOT) ? {PTR_W{1'b0}} : samp_ptr + 1'b1;
+      samp_slot <= {samp_slot[DELAY-2:0], samp_slot[DELAY-1]};
       if (samp_fill != FULL) begin
         samp_fill <= samp_fill + 1'b1;
       end
     end
   end
 
-  // Stage 1 of the update part: samples and errors of word in_tag - 41
-  wire [     LAP_TAG_W-1:0] up_tag = in_tag[LAP_TAG_W-1:0] - DELAY_TAG;
-  wire [   ERR_ENTRY_W-1:0] up_entry = err_mem[up_tag[ERR_IDX_W-1:0]];
-  wire [         LAP_W-1:0] up_lap = up_entry[ERR_ENTRY_W-1-:LAP_W];
-  wire                      up_exists = (samp_fill == FULL);
-  wire                      up_ready = (up_lap == up_tag[ERR_IDX_W+:LAP_W]);
+  genvar slot;
 
-  reg                       up_valid_u1;
-  reg  [         CTL_W-1:0] up_ctl_u1;
-  reg  [   2*ERR_BUS_W-1:0] up_err_u1;
-  reg  [CRX_GRAD_BUS_W-1:0] up_samples_u1;
+  generate
+    for (slot = 0; slot < DELAY; slot = slot + 1) begin : g_slot
+      always @(posedge clk) begin
+        if (in_valid && samp_slot[slot]) begin
+          samp_ring[slot*SAMPLE_BUS_W+:SAMPLE_BUS_W] <= in_grad_samples;
+        end
+      end
+    end
+  endgenerate
+
+  // Read the slot about to be written, which holds word in_tag - 41
+  integer entry;
+
+  always @(*) begin
+    samp_read = {SAMPLE_BUS_W{1'b0}};
+    for (entry = 0; entry < DELAY; entry = entry + 1) begin
+      samp_read = samp_read | (samp_ring[entry*SAMPLE_BUS_W+:SAMPLE_BUS_W] & {SAMPLE_BUS_W{samp_slot[entry]}});
+    end
+  end
+
+  // Stage 1 of the update part: samples and errors of word in_tag - 41
+  wire [            LAP_TAG_W-1:0] up_tag = in_tag[LAP_TAG_W-1:0] - DELAY_TAG;
+  wire [LAP_W+CTL_W+ERR_BUS_W-1:0] up_entry_x = err_x_mem[up_tag[ERR_IDX_W-1:0]];
+  wire [            ERR_BUS_W-1:0] up_entry_y = err_y_mem[up_tag[ERR_IDX_W-1:0]];
+  wire [                LAP_W-1:0] up_lap = up_entry_x[ERR_BUS_W+CTL_W+:LAP_W];
+  wire                             up_exists = (samp_fill == FULL);
+  wire                             up_ready = (up_lap == up_tag[ERR_IDX_W+:LAP_W]);
+
+  reg                              up_valid_u1;
+  reg  [                CTL_W-1:0] up_ctl_u1;
+  reg  [          2*ERR_BUS_W-1:0] up_err_u1;
+  reg  [         SAMPLE_BUS_W-1:0] up_samples_u1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,9 +436,9 @@ module imt_crx_adapt (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      up_ctl_u1     <= up_entry[2*ERR_BUS_W+:CTL_W];
-      up_err_u1     <= up_entry[2*ERR_BUS_W-1:0];
-      up_samples_u1 <= samp_mem[samp_ptr];
+      up_ctl_u1     <= up_entry_x[ERR_BUS_W+:CTL_W];
+      up_err_u1     <= {up_entry_y, up_entry_x[ERR_BUS_W-1:0]};
+      up_samples_u1 <= samp_read;
     end
   end
 

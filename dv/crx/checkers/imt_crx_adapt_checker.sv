@@ -13,6 +13,7 @@ module imt_crx_adapt_checker (
     input logic          fb_fresh,
     input logic          up_exists,
     input logic          up_ready,
+    input logic [  40:0] samp_slot,
     input logic [ 863:0] adapt_taps
 );
 
@@ -32,6 +33,10 @@ module imt_crx_adapt_checker (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pil_fb_valid |-> $onehot(fb_mode_x));
   a_mode_y_onehot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pil_fb_valid |-> $onehot(fb_mode_y));
+
+  // Check the sample ring's slot select
+  a_slot_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot(samp_slot));
 
   // Check that every multiple of the largest window ends one
   a_end_at_16 :
@@ -148,6 +153,7 @@ bind imt_crx_adapt imt_crx_adapt_checker u_imt_crx_adapt_checker (
     .fb_fresh    (fb_fresh),
     .up_exists   (up_exists),
     .up_ready    (up_ready),
+    .samp_slot   (samp_slot),
     .adapt_taps  (adapt_taps)
 );
 
