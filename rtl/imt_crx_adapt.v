@@ -87,7 +87,7 @@ module imt_crx_adapt (
   localparam [LAP_TAG_W-1:0] DELAY_TAG = DELAY[LAP_TAG_W-1:0];
   localparam [U_W-1:0] U_LOG2_MAX = CRX_U_LOG2_MAX[U_W-1:0];
   localparam [MU_W-1:0] RESET_MU_CMA = 4'd10;
-  localparam [MU_W-1:0] RESET_MU_DD = 4'd9;
+  localparam [MU_W-1:0] RESET_MU_DD = 4'd11;
   localparam [U_W-1:0] RESET_U_LOG2 = 3'd3;
   localparam [RADIUS_W-1:0] RESET_RADIUS = 16'd13517;
 

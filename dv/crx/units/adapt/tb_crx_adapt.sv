@@ -605,9 +605,9 @@ module tb_crx_adapt;
       pil_at[i] = -1;
     end
     fir_lat = 5 + latency_extra / 3;
-    nco_lat = 4 + latency_extra / 3;
-    bps_lat = 9 + latency_extra - 2 * (latency_extra / 3);
-    pil_lat = 2;
+    nco_lat = 5 + latency_extra / 3;
+    bps_lat = 10 + latency_extra - 2 * (latency_extra / 3);
+    pil_lat = 1;
     next_in = 0;
     next_fir = 0;
     next_nco = 0;
@@ -783,11 +783,11 @@ module tb_crx_adapt;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    latency_extra = $urandom_range(0, 8);
+    latency_extra = $urandom_range(0, 9);
     void'($value$plusargs("extra_latency=%d", latency_extra));
     cycle = 0;
     rst_n = 1'b0;
-    $display("tb_crx_adapt: seed %0d, other units %0d cycles over the plan's budget", seed, latency_extra);
+    $display("tb_crx_adapt: seed %0d, other units %0d cycles slower than their chapters", seed, latency_extra);
 
     // Directed and random intervals with a full check of every word
     plan_intervals(INTERVALS, 1'b1);
