@@ -116,22 +116,32 @@ module imt_crx_adapt_bank (
 
   wire acc_write_u5 = bank_en && valid_u5 && end_u5;
 
-  // Stage 6: update marker
+  // Stage 6: update marker and pending Y-from-X copy
+  // A Y-from-X copy is not written into the Y accumulators at once, because
+  // negating after the add would not fit in the cycle. Until the next change,
+  // the Y accumulators are taken as the mirrored X accumulators, and the next
+  // update adds its window sum to the mirrored values directly.
   reg  update_u6;
+  reg  mirror_u6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_u6 <= 1'b0;
+      mirror_u6 <= 1'b0;
     end else if (bank_en) begin
       update_u6 <= valid_u5 && end_u5;
+      if (acc_write_u5 && !acc_sel_u5[SEL_HOLD]) begin
+        mirror_u6 <= acc_sel_u5[SEL_UPDATE] && reinit_y_u5;
+      end
     end
   end
 
   // Per-tap window sums, accumulators and taps
   localparam integer XTAPS = 2 * CRX_TAPS;
 
-  wire [XTAPS*2*ACC_W-1:0] sum_x_u5;
-  // Every accumulator in one bus for the bound checker
+  wire [XTAPS*2*ACC_W-1:0] acc_x_u6;
+  wire [XTAPS*2*TAP_W-1:0] round_x_u6;
+  // Every effective accumulator in one bus for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CTAPS*2*ACC_W-1:0] acc_u6;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -147,20 +157,26 @@ module imt_crx_adapt_bank (
       localparam signed [ACC_W-1:0] INIT_I = (t == CENTER_XX || t == CENTER_YY) ? ACC_ONE : 0;
       localparam signed [TAP_W-1:0] INIT_TAP = (t == CENTER_XX || t == CENTER_YY) ? TAP_ONE : 0;
 
-      wire signed [ACC_W-1:0] scaled_i = bank_scaled_u4[t*2*ACC_W+:ACC_W];
-      wire signed [ACC_W-1:0] scaled_q = bank_scaled_u4[t*2*ACC_W+ACC_W+:ACC_W];
-      reg signed  [SUM_W-1:0] win_i_u5;
-      reg signed  [SUM_W-1:0] win_q_u5;
-      reg signed  [ACC_W-1:0] acc_i_u6;
-      reg signed  [ACC_W-1:0] acc_q_u6;
-      reg signed  [ACC_W-1:0] next_i;
-      reg signed  [ACC_W-1:0] next_q;
-      wire signed [ACC_W-1:0] sum_i;
-      wire signed [ACC_W-1:0] sum_q;
-      wire signed [TAP_W-1:0] load_i = cfg_tap_values[t*2*TAP_W+:TAP_W];
-      wire signed [TAP_W-1:0] load_q = cfg_tap_values[t*2*TAP_W+TAP_W+:TAP_W];
-      wire signed [SUM_W-1:0] start_i = start_u5 ? {SUM_W{1'b0}} : win_i_u5;
-      wire signed [SUM_W-1:0] start_q = start_u5 ? {SUM_W{1'b0}} : win_q_u5;
+      // A mirrored hyy tap is conj(hxx), a mirrored hyx tap is -conj(hxy)
+      localparam NEGATE_I = (FILTER == CRX_F_YX);
+      localparam NEGATE_Q = (FILTER == CRX_F_YY);
+
+      wire signed [ ACC_W-1:0] scaled_i = bank_scaled_u4[t*2*ACC_W+:ACC_W];
+      wire signed [ ACC_W-1:0] scaled_q = bank_scaled_u4[t*2*ACC_W+ACC_W+:ACC_W];
+      reg signed  [ SUM_W-1:0] win_i_u5;
+      reg signed  [ SUM_W-1:0] win_q_u5;
+      reg signed  [ ACC_W-1:0] acc_i_u6;
+      reg signed  [ ACC_W-1:0] acc_q_u6;
+      reg signed  [ ACC_W-1:0] next_i;
+      reg signed  [ ACC_W-1:0] next_q;
+      reg signed  [WIDE_W-1:0] wide_i;
+      reg signed  [WIDE_W-1:0] wide_q;
+      wire signed [ TAP_W-1:0] load_i = cfg_tap_values[t*2*TAP_W+:TAP_W];
+      wire signed [ TAP_W-1:0] load_q = cfg_tap_values[t*2*TAP_W+TAP_W+:TAP_W];
+      wire signed [ SUM_W-1:0] start_i = start_u5 ? {SUM_W{1'b0}} : win_i_u5;
+      wire signed [ SUM_W-1:0] start_q = start_u5 ? {SUM_W{1'b0}} : win_q_u5;
+      wire signed [WIDE_W-1:0] win_wide_i = {win_i_u5[SUM_W-1], win_i_u5};
+      wire signed [WIDE_W-1:0] win_wide_q = {win_q_u5[SUM_W-1], win_q_u5};
 
       // Add the word to its window
       always @(posedge clk) begin
@@ -170,30 +186,40 @@ module imt_crx_adapt_bank (
         end
       end
 
-      // Add the window to the accumulator
-      assign sum_i = clamp_acc(
-          {{(WIDE_W - ACC_W) {acc_i_u6[ACC_W-1]}}, acc_i_u6} + {win_i_u5[SUM_W-1], win_i_u5}
-      );
-      assign sum_q = clamp_acc(
-          {{(WIDE_W - ACC_W) {acc_q_u6[ACC_W-1]}}, acc_q_u6} + {win_q_u5[SUM_W-1], win_q_u5}
-      );
+      // Add the window to the accumulator, or to the mirrored X accumulator
       if (FILTER < CRX_F_YX) begin : g_x
-        assign sum_x_u5[t*2*ACC_W+:2*ACC_W] = {sum_q, sum_i};
+        always @(*) begin
+          wide_i = {{(WIDE_W - ACC_W) {acc_i_u6[ACC_W-1]}}, acc_i_u6} + win_wide_i;
+          wide_q = {{(WIDE_W - ACC_W) {acc_q_u6[ACC_W-1]}}, acc_q_u6} + win_wide_q;
+        end
+
+        assign acc_x_u6[t*2*ACC_W+:2*ACC_W] = {acc_q_u6, acc_i_u6};
+        assign round_x_u6[t*2*TAP_W+:2*TAP_W] = {round_tap(acc_q_u6), round_tap(acc_i_u6)};
+        assign acc_u6[t*2*ACC_W+:2*ACC_W] = {acc_q_u6, acc_i_u6};
+      end else begin : g_y
+        wire signed [ACC_W-1:0] mirror_i = acc_x_u6[MIRROR*2*ACC_W+:ACC_W];
+        wire signed [ACC_W-1:0] mirror_q = acc_x_u6[MIRROR*2*ACC_W+ACC_W+:ACC_W];
+        wire signed [WIDE_W-1:0] mirror_wide_i = {{(WIDE_W - ACC_W) {mirror_i[ACC_W-1]}}, mirror_i};
+        wire signed [WIDE_W-1:0] mirror_wide_q = {{(WIDE_W - ACC_W) {mirror_q[ACC_W-1]}}, mirror_q};
+
+        always @(*) begin
+          if (!mirror_u6) begin
+            wide_i = {{(WIDE_W - ACC_W) {acc_i_u6[ACC_W-1]}}, acc_i_u6} + win_wide_i;
+            wide_q = {{(WIDE_W - ACC_W) {acc_q_u6[ACC_W-1]}}, acc_q_u6} + win_wide_q;
+          end else begin
+            wide_i = NEGATE_I ? win_wide_i - mirror_wide_i : win_wide_i + mirror_wide_i;
+            wide_q = NEGATE_Q ? win_wide_q - mirror_wide_q : win_wide_q + mirror_wide_q;
+          end
+        end
+
+        assign acc_u6[t*2*ACC_W+:2*ACC_W] = !mirror_u6 ? {acc_q_u6, acc_i_u6} :
+            {NEGATE_Q ? -mirror_q : mirror_q, NEGATE_I ? -mirror_i : mirror_i};
       end
 
       // Choose the new accumulator
       always @(*) begin
-        next_i = sum_i;
-        next_q = sum_q;
-        if (FILTER >= CRX_F_YX && reinit_y_u5) begin
-          if (FILTER == CRX_F_YY) begin
-            next_i = sum_x_u5[MIRROR*2*ACC_W+:ACC_W];
-            next_q = -sum_x_u5[MIRROR*2*ACC_W+ACC_W+:ACC_W];
-          end else begin
-            next_i = -sum_x_u5[MIRROR*2*ACC_W+:ACC_W];
-            next_q = sum_x_u5[MIRROR*2*ACC_W+ACC_W+:ACC_W];
-          end
-        end
+        next_i = clamp_acc(wide_i);
+        next_q = clamp_acc(wide_q);
         case (1'b1)
           acc_sel_u5[SEL_LOAD]: begin
             next_i = load_acc(load_i);
@@ -222,14 +248,28 @@ module imt_crx_adapt_bank (
         end
       end
 
-      assign acc_u6[t*2*ACC_W+:2*ACC_W] = {acc_q_u6, acc_i_u6};
-
       // Stage 7: round to the applied tap
+      wire signed [TAP_W-1:0] tap_i = round_tap(acc_i_u6);
+      wire signed [TAP_W-1:0] tap_q = round_tap(acc_q_u6);
+      reg signed  [TAP_W-1:0] applied_i;
+      reg signed  [TAP_W-1:0] applied_q;
+
+      always @(*) begin
+        applied_i = tap_i;
+        applied_q = tap_q;
+        if (FILTER >= CRX_F_YX && mirror_u6) begin
+          applied_i = round_x_u6[MIRROR*2*TAP_W+:TAP_W];
+          applied_q = round_x_u6[MIRROR*2*TAP_W+TAP_W+:TAP_W];
+          if (NEGATE_I) applied_i = -applied_i;
+          if (NEGATE_Q) applied_q = -applied_q;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           taps_u7[t*2*TAP_W+:2*TAP_W] <= {{TAP_W{1'b0}}, INIT_TAP};
         end else if (bank_en && update_u6) begin
-          taps_u7[t*2*TAP_W+:2*TAP_W] <= {round_tap(acc_q_u6), round_tap(acc_i_u6)};
+          taps_u7[t*2*TAP_W+:2*TAP_W] <= {applied_q, applied_i};
         end
       end
     end

@@ -33,6 +33,9 @@ module imt_crx_adapt_err (
   localparam integer ROT_SUM_W = ROT_PROD_W + 1;
   localparam integer MODE_CMA = 0;
   localparam integer MODE_DD = 1;
+  localparam integer LOW_W = 11;
+  localparam integer LOW_PROD_W = SYM_W + LOW_W + 1;
+  localparam integer HIGH_PROD_W = SYM_W + CMA_W - LOW_W;
   localparam integer CMA_OUT_W = CMA_PROD_W - CRX_ADAPT_CMA_SHIFT;
   localparam integer ROT_OUT_W = ROT_SUM_W - CRX_ADAPT_ROT_SHIFT;
   localparam signed [SYM_W-1:0] LEVEL_1 = CRX_LVL[SYM_W-1:0];
@@ -60,6 +63,15 @@ module imt_crx_adapt_err (
     input [8:0] index;
     begin
       cos_entry = CRX_ADAPT_COS[index*COS_W+:COS_W];
+    end
+  endfunction
+
+  // Add the partial products of the CMA error
+  function automatic signed [CMA_PROD_W-1:0] join_cma;
+    input signed [HIGH_PROD_W-1:0] high;
+    input signed [LOW_PROD_W-1:0] low;
+    begin
+      join_cma = {high, {LOW_W{1'b0}}} + {{(CMA_PROD_W - LOW_PROD_W) {low[LOW_PROD_W-1]}}, low};
     end
   endfunction
 
@@ -188,23 +200,29 @@ module imt_crx_adapt_err (
     end
   end
 
-  // Stage 4: products
-  reg signed  [CMA_PROD_W-1:0] cma_i_s4;
-  reg signed  [CMA_PROD_W-1:0] cma_q_s4;
-  reg signed  [ROT_PROD_W-1:0] ic_s4;
-  reg signed  [ROT_PROD_W-1:0] qs_s4;
-  reg signed  [ROT_PROD_W-1:0] is_s4;
-  reg signed  [ROT_PROD_W-1:0] qc_s4;
-  reg         [           1:0] turn_s4;
-  reg         [           2:0] mode_s4;
+  // Stage 4: products, the CMA product as two partial products
+  reg signed  [ LOW_PROD_W-1:0] cma_i_low_s4;
+  reg signed  [ LOW_PROD_W-1:0] cma_q_low_s4;
+  reg signed  [HIGH_PROD_W-1:0] cma_i_high_s4;
+  reg signed  [HIGH_PROD_W-1:0] cma_q_high_s4;
+  reg signed  [ ROT_PROD_W-1:0] ic_s4;
+  reg signed  [ ROT_PROD_W-1:0] qs_s4;
+  reg signed  [ ROT_PROD_W-1:0] is_s4;
+  reg signed  [ ROT_PROD_W-1:0] qc_s4;
+  reg         [            1:0] turn_s4;
+  reg         [            2:0] mode_s4;
 
-  wire signed [       COS_W:0] cos_signed = {1'b0, cos_s3};
-  wire signed [       COS_W:0] sin_signed = {1'b0, sin_s3};
+  wire signed [        LOW_W:0] diff_low = {1'b0, diff_s3[LOW_W-1:0]};
+  wire signed [CMA_W-LOW_W-1:0] diff_high = diff_s3[CMA_W-1:LOW_W];
+  wire signed [        COS_W:0] cos_signed = {1'b0, cos_s3};
+  wire signed [        COS_W:0] sin_signed = {1'b0, sin_s3};
 
   always @(posedge clk) begin
     if (err_en_s3) begin
-      cma_i_s4 <= y_i_s3 * diff_s3;
-      cma_q_s4 <= y_q_s3 * diff_s3;
+      cma_i_low_s4  <= y_i_s3 * diff_low;
+      cma_q_low_s4  <= y_q_s3 * diff_low;
+      cma_i_high_s4 <= y_i_s3 * diff_high;
+      cma_q_high_s4 <= y_q_s3 * diff_high;
       ic_s4    <= delta_i_s3 * cos_signed;
       qs_s4    <= delta_q_s3 * sin_signed;
       is_s4    <= delta_i_s3 * sin_signed;
@@ -214,22 +232,22 @@ module imt_crx_adapt_err (
     end
   end
 
-  // Stage 5: rounded CMA error and rotation sums
-  reg signed [    ERR_W-1:0] cma_e_i_s5;
-  reg signed [    ERR_W-1:0] cma_e_q_s5;
-  reg signed [ROT_SUM_W-1:0] rot_i_s5;
-  reg signed [ROT_SUM_W-1:0] rot_q_s5;
-  reg        [          1:0] turn_s5;
-  reg        [          2:0] mode_s5;
+  // Stage 5: CMA product and rotation sums
+  reg signed [CMA_PROD_W-1:0] cma_i_s5;
+  reg signed [CMA_PROD_W-1:0] cma_q_s5;
+  reg signed [ ROT_SUM_W-1:0] rot_i_s5;
+  reg signed [ ROT_SUM_W-1:0] rot_q_s5;
+  reg        [           1:0] turn_s5;
+  reg        [           2:0] mode_s5;
 
   always @(posedge clk) begin
     if (err_en_s4) begin
-      cma_e_i_s5 <= round_cma(cma_i_s4);
-      cma_e_q_s5 <= round_cma(cma_q_s4);
-      rot_i_s5   <= {ic_s4[ROT_PROD_W-1], ic_s4} - {qs_s4[ROT_PROD_W-1], qs_s4};
-      rot_q_s5   <= {is_s4[ROT_PROD_W-1], is_s4} + {qc_s4[ROT_PROD_W-1], qc_s4};
-      turn_s5    <= turn_s4;
-      mode_s5    <= mode_s4;
+      cma_i_s5 <= join_cma(cma_i_high_s4, cma_i_low_s4);
+      cma_q_s5 <= join_cma(cma_q_high_s4, cma_q_low_s4);
+      rot_i_s5 <= {ic_s4[ROT_PROD_W-1], ic_s4} - {qs_s4[ROT_PROD_W-1], qs_s4};
+      rot_q_s5 <= {is_s4[ROT_PROD_W-1], is_s4} + {qc_s4[ROT_PROD_W-1], qc_s4};
+      turn_s5  <= turn_s4;
+      mode_s5  <= mode_s4;
     end
   end
 
@@ -263,7 +281,7 @@ module imt_crx_adapt_err (
   // Select the error of the word's mode
   always @(*) begin
     err_out_s5 = {ERR_W * 2{1'b0}};
-    if (mode_s5[MODE_CMA]) err_out_s5 = {cma_e_q_s5, cma_e_i_s5};
+    if (mode_s5[MODE_CMA]) err_out_s5 = {round_cma(cma_q_s5), round_cma(cma_i_s5)};
     if (mode_s5[MODE_DD]) err_out_s5 = {dd_e_q, dd_e_i};
   end
 
