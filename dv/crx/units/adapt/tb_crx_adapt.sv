@@ -3,7 +3,6 @@
 module tb_crx_adapt;
 
   localparam int WORDS = 64 * 40;
-  localparam int INTERVALS = WORDS / 64;
   localparam int RESET_WORDS = 300;
   localparam int RESTART_WORDS = 64 * 6;
   localparam int D_A = 48;
@@ -16,7 +15,7 @@ module tb_crx_adapt;
   localparam int LOCKED = 3;
   localparam int MIN_TAP_CHECKS = 3000;
   localparam int MIN_CHANGES = 100;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 1000000;
   localparam int GRAD_LANE[4] = '{2, 7, 12, 17};
 
   bit clk = 1'b0;
@@ -146,6 +145,7 @@ module tb_crx_adapt;
   int                 changes = 0;
   int                 seed;
   int                 latency_extra;
+  int                 words = WORDS;
 
   // Scenario counts from the model
   int                 n_cma_words = 0;
@@ -734,9 +734,15 @@ module tb_crx_adapt;
   endtask
 
   // Commit the settings at the edge that accepts word 64n + 63
+  // Count delivered words here, since the tag wraps
+  int delivered;
+
   always @(posedge clk) begin
-    if (rst_n && in_valid && in_tag[5:0] == 6'd63 && int'(in_tag) / 64 + 1 < plan.size()) begin
-      apply_settings(int'(in_tag) / 64 + 1);
+    if (!rst_n) begin
+      delivered <= 0;
+    end else if (in_valid) begin
+      if (delivered % 64 == 63 && delivered / 64 + 1 < plan.size()) apply_settings(delivered / 64 + 1);
+      delivered <= delivered + 1;
     end
   end
 
@@ -785,18 +791,20 @@ module tb_crx_adapt;
     void'($urandom(seed));
     latency_extra = $urandom_range(0, 9);
     void'($value$plusargs("extra_latency=%d", latency_extra));
+    void'($value$plusargs("words=%d", words));
+    words = (words / 64) * 64;
     cycle = 0;
     rst_n = 1'b0;
     $display("tb_crx_adapt: seed %0d, other units %0d cycles slower than their chapters", seed, latency_extra);
 
     // Directed and random intervals with a full check of every word
-    plan_intervals(INTERVALS, 1'b1);
-    draw_words(WORDS);
-    run_model(WORDS);
+    plan_intervals(words / 64, 1'b1);
+    draw_words(words);
+    run_model(words);
     reset_unit();
     check_reset_taps();
-    $display("run 1: %0d words, %0d commit intervals", WORDS, INTERVALS);
-    drive_run(WORDS, WORDS - 8, 0);
+    $display("run 1: %0d words, %0d commit intervals", words, words / 64);
+    drive_run(words, words - 8, 0);
     $display("run 1 done: %0d tap checks, %0d tap changes, %0d errors", tap_checks, changes, errors);
 
     // Reset in mid-traffic, then a fresh run
