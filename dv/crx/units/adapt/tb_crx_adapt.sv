@@ -153,6 +153,7 @@ module tb_crx_adapt;
   int                 n_none_words = 0;
   int                 n_pilot_refs = 0;
   int                 n_loads = 0;
+  int                 n_ignored_loads = 0;
   int                 n_holds = 0;
   int                 n_reinit_all = 0;
   int                 n_reinit_y = 0;
@@ -223,7 +224,7 @@ module tb_crx_adapt;
       plan[j].u_log2 = $urandom_range(0, 7);
       plan[j].radius = $urandom_range(0, 1) ? 13517 : $urandom_range(0, 65535);
       plan[j].freeze = ($urandom_range(0, 5) == 0);
-      plan[j].load = plan[j].freeze && $urandom_range(0, 1);
+      plan[j].load = $urandom_range(0, 1) && (plan[j].freeze || $urandom_range(0, 3) == 0);
       plan[j].state_kind = $urandom_range(0, 2);
       plan[j].reinit_rate = $urandom_range(0, 1) ? 0 : 30;
       plan[j].gap_rate = (j % 2 == 0) ? 0 : $urandom_range(5, 40);
@@ -268,6 +269,7 @@ module tb_crx_adapt;
     plan[12].u_log2 = 4;
     plan[12].state_kind = 1;
     plan[13].reinit_rate = 20;
+    plan[13].load = 1'b1;
     plan[14].u_log2 = 6;
     plan[15].u_log2 = 5;
   endfunction
@@ -477,6 +479,7 @@ module tb_crx_adapt;
       is_end = (w % (1 << u)) == 0;
       frozen = iv.freeze;
       load = (w % 64 == 0) && iv.load && iv.freeze;
+      if (w % 64 == 0 && iv.load && !iv.freeze) n_ignored_loads++;
       if (!locked) n_cma_words++;
       else if (w_dd_x[w] || w_dd_y[w]) n_dd_words++;
       else n_none_words++;
@@ -827,8 +830,8 @@ module tb_crx_adapt;
              n_cma_words, n_dd_words, n_none_words, n_pilot_refs, n_mode_changes);
     $display("windows by U = 1, 2, 4, 8, 16: %0d %0d %0d %0d %0d", n_windows[0], n_windows[1], n_windows[2],
              n_windows[3], n_windows[4]);
-    $display("window ends: loads %0d, frozen %0d, re-init all %0d, Y from X %0d", n_loads, n_holds,
-             n_reinit_all, n_reinit_y);
+    $display("window ends: loads %0d (%0d ignored without freeze), frozen %0d, re-init all %0d, Y from X %0d",
+             n_loads, n_ignored_loads, n_holds, n_reinit_all, n_reinit_y);
     $display("saturation: accumulators %0d, taps %0d, errors %0d; gap cycles %0d", n_acc_sat, n_tap_sat,
              n_err_sat, n_gap_cycles);
     $display("checks: %0d tap bus checks, %0d tap changes seen, %0d errors", tap_checks, changes, errors);
@@ -843,7 +846,7 @@ module tb_crx_adapt;
       errors++;
     end
     if (n_cma_words == 0 || n_dd_words == 0 || n_none_words == 0 || n_pilot_refs == 0 || n_mode_changes == 0
-        || n_loads == 0 || n_holds == 0 || n_reinit_all == 0 || n_reinit_y == 0 || n_acc_sat == 0
+        || n_loads == 0 || n_ignored_loads == 0 || n_holds == 0 || n_reinit_all == 0 || n_reinit_y == 0 || n_acc_sat == 0
         || n_tap_sat == 0 || n_err_sat == 0 || n_gap_cycles == 0) begin
       $display("ERROR: a scenario did not run");
       errors++;
