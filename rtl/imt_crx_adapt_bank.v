@@ -173,20 +173,10 @@ module imt_crx_adapt_bank (
       reg signed  [WIDE_W-1:0] wide_q;
       wire signed [ TAP_W-1:0] load_i = cfg_tap_values[t*2*TAP_W+:TAP_W];
       wire signed [ TAP_W-1:0] load_q = cfg_tap_values[t*2*TAP_W+TAP_W+:TAP_W];
-      reg                      start_copy_u5;
-      wire signed [ SUM_W-1:0] start_i = start_copy_u5 ? {SUM_W{1'b0}} : win_i_u5;
-      wire signed [ SUM_W-1:0] start_q = start_copy_u5 ? {SUM_W{1'b0}} : win_q_u5;
+      wire signed [ SUM_W-1:0] start_i = start_u5 ? {SUM_W{1'b0}} : win_i_u5;
+      wire signed [ SUM_W-1:0] start_q = start_u5 ? {SUM_W{1'b0}} : win_q_u5;
       wire signed [WIDE_W-1:0] win_wide_i = {win_i_u5[SUM_W-1], win_i_u5};
       wire signed [WIDE_W-1:0] win_wide_q = {win_q_u5[SUM_W-1], win_q_u5};
-
-      // Copy the window start per tap, since one flop would drive every window sum bit
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          start_copy_u5 <= 1'b1;
-        end else if (bank_en && bank_valid_u4) begin
-          start_copy_u5 <= bank_end_u4;
-        end
-      end
 
       // Add the word to its window
       always @(posedge clk) begin
