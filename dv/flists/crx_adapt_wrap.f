@@ -1,7 +1,6 @@
 +incdir+rtl/include
-rtl/imt_crx_adapt_err.v
-rtl/imt_crx_adapt_grad.v
-rtl/imt_crx_adapt_bank.v
-rtl/imt_crx_adapt.v
++incdir+dv/crx/model
+-f rtl/imt_crx_adapt.f
+dv/crx/model/imt_crx_model_pkg.sv
 dv/crx/checkers/imt_crx_adapt_checker.sv
 dv/crx/units/adapt/tb_crx_adapt.sv

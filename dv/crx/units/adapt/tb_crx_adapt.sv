@@ -2,6 +2,8 @@
 
 module tb_crx_adapt;
 
+  import imt_crx_model_pkg::*;
+
   localparam int WORDS = 64 * 40;
   localparam int RESET_WORDS = 300;
   localparam int RESTART_WORDS = 64 * 6;
@@ -579,6 +581,102 @@ module tb_crx_adapt;
     end
   endfunction
 
+  // Cross-check the receiver model's adaptation class against this testbench's model
+  int model_checks = 0;
+  int model_mismatches = 0;
+
+  function automatic void cross_check_model(int count);
+    imt_crx_adapt_model model;
+    crx_cfg_t cfg;
+    crx_ext_word_t ext;
+    crx_sym_word_t fir;
+    crx_sym_word_t bps;
+    int phase[4];
+    int quad[2];
+    bit dd[2];
+    int lane[2];
+    bit [1:0] pilot[2];
+    int w;
+    int u_x;
+    int u_y;
+    int state;
+
+    model = new();
+    for (int n = 0; n < count; n++) begin
+      // Apply the window that ends at word n - 48 and compare the taps
+      settings_of(n / 64, cfg);
+      model.update(n, cfg);
+      model_checks++;
+      for (int t = 0; t < 36; t++) begin
+        if (model.tap_i[t] != int'($signed(expected[n][24*t+:12]))
+            || model.tap_q[t] != int'($signed(expected[n][24*t+12+:12]))) begin
+          model_mismatches++;
+          if (model_mismatches < 5)
+            $display("ERROR: receiver model and testbench model differ at word %0d tap %0d", n, t);
+          break;
+        end
+      end
+
+      // Deliver word n
+      foreach (ext.xi[i]) begin
+        ext.xi[i] = 0;
+        ext.xq[i] = 0;
+        ext.yi[i] = 0;
+        ext.yq[i] = 0;
+      end
+      for (int g = 0; g < 4; g++)
+      for (int k = 0; k < TAPS; k++) begin
+        ext.xi[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 0, k, 1'b0));
+        ext.xq[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 0, k, 1'b1));
+        ext.yi[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 1, k, 1'b0));
+        ext.yq[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 1, k, 1'b1));
+      end
+      model.store_samples(n, ext);
+
+      // Release word n - 5 with its requests
+      w = n - 5;
+      if (w < 0) continue;
+      for (int j = 0; j < 21; j++) begin
+        fir.xi[j] = sym_i(w_fir_x[w], j);
+        fir.xq[j] = sym_q(w_fir_x[w], j);
+        fir.yi[j] = sym_i(w_fir_y[w], j);
+        fir.yq[j] = sym_q(w_fir_y[w], j);
+        bps.xi[j] = sym_i(w_bps_x[w], j);
+        bps.xq[j] = sym_q(w_bps_x[w], j);
+        bps.yi[j] = sym_i(w_bps_y[w], j);
+        bps.yq[j] = sym_q(w_bps_y[w], j);
+      end
+      for (int g = 0; g < 4; g++) phase[g] = w_phase[w][10*g+:10];
+      quad[0] = w_quad_x[w];
+      quad[1] = w_quad_y[w];
+      dd[0] = w_dd_x[w];
+      dd[1] = w_dd_y[w];
+      lane[0] = w_lane_x[w];
+      lane[1] = w_lane_y[w];
+      pilot[0] = w_pilot_x[w];
+      pilot[1] = w_pilot_y[w];
+      settings_of(w / 64, cfg);
+      u_x = w_u_x[w];
+      u_y = w_u_y[w];
+      state = w_state[w];
+      model.release_word(w, state, fir, phase, bps, u_x, u_y, quad, dd, lane, pilot, cfg);
+      model.request(w, w_reinit_all[w], w_reinit_y[w]);
+    end
+  endfunction
+
+  function automatic void settings_of(int j, output crx_cfg_t cfg);
+    cfg.mu_cma = plan[j].mu_cma;
+    cfg.mu_dd = plan[j].mu_dd;
+    cfg.u_log2 = plan[j].u_log2;
+    cfg.cma_radius = plan[j].radius;
+    cfg.freeze = plan[j].freeze;
+    cfg.tap_load = plan[j].load;
+    for (int t = 0; t < 36; t++) begin
+      cfg.tap_i[t] = int'($signed(plan[j].values[24*t+:12]));
+      cfg.tap_q[t] = int'($signed(plan[j].values[24*t+12+:12]));
+    end
+  endfunction
+
   // Drive one run: words in order with gaps, the other units at their latencies
   int cycle;
   int in_at     [];
@@ -804,6 +902,8 @@ module tb_crx_adapt;
     plan_intervals(words / 64, 1'b1);
     draw_words(words);
     run_model(words);
+    cross_check_model(words);
+    $display("receiver model: %0d words compared, %0d differ", model_checks, model_mismatches);
     reset_unit();
     check_reset_taps();
     $display("run 1: %0d words, %0d commit intervals", words, words / 64);
@@ -837,6 +937,11 @@ module tb_crx_adapt;
     $display("checks: %0d tap bus checks, %0d tap changes seen, %0d errors", tap_checks, changes, errors);
 
     // Every scenario must have run
+    if (model_mismatches != 0) errors++;
+    if (model_checks < MIN_TAP_CHECKS / 2) begin
+      $display("ERROR: only %0d words compared with the receiver model", model_checks);
+      errors++;
+    end
     if (tap_checks < MIN_TAP_CHECKS) begin
       $display("ERROR: only %0d tap checks ran", tap_checks);
       errors++;
