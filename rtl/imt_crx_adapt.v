@@ -191,15 +191,24 @@ module imt_crx_adapt (
   wire              fb_load = copy_now && cfg_tap_load && cfg_freeze;
   wire [  MU_W-1:0] fb_mu = fb_locked ? eff_mu_dd : eff_mu_cma;
 
+  wire [ CTL_W-1:0] fb_ctl;
   wire [MODE_W-1:0] fb_mode_x;
   wire [MODE_W-1:0] fb_mode_y;
 
-  assign fb_mode_x[MODE_CMA]  = !fb_locked;
-  assign fb_mode_x[MODE_DD]   = fb_locked && pil_fb_dd_x;
-  assign fb_mode_x[MODE_NONE] = fb_locked && !pil_fb_dd_x;
-  assign fb_mode_y[MODE_CMA]  = !fb_locked;
-  assign fb_mode_y[MODE_DD]   = fb_locked && pil_fb_dd_y;
-  assign fb_mode_y[MODE_NONE] = fb_locked && !pil_fb_dd_y;
+  // Leave the requests to the next stage, since they come a cycle later
+  assign fb_ctl[CRX_ADAPT_CTL_END]      = fb_end;
+  assign fb_ctl[CRX_ADAPT_CTL_FREEZE]   = eff_freeze;
+  assign fb_ctl[CRX_ADAPT_CTL_LOAD]     = fb_load;
+  assign fb_ctl[CRX_ADAPT_CTL_REINIT]   = 1'b0;
+  assign fb_ctl[CRX_ADAPT_CTL_REINIT_Y] = 1'b0;
+  assign fb_ctl[CRX_ADAPT_CTL_MU+:MU_W] = fb_mu;
+
+  assign fb_mode_x[MODE_CMA]            = !fb_locked;
+  assign fb_mode_x[MODE_DD]             = fb_locked && pil_fb_dd_x;
+  assign fb_mode_x[MODE_NONE]           = fb_locked && !pil_fb_dd_x;
+  assign fb_mode_y[MODE_CMA]            = !fb_locked;
+  assign fb_mode_y[MODE_DD]             = fb_locked && pil_fb_dd_y;
+  assign fb_mode_y[MODE_NONE]           = fb_locked && !pil_fb_dd_y;
 
   // Read the stored data of the released word
   wire [DATA_IDX_W-1:0] fb_idx = pil_fb_tag[DATA_IDX_W-1:0];
@@ -236,7 +245,7 @@ module imt_crx_adapt (
     if (pil_fb_valid) begin
       err_tag_s1     <= pil_fb_tag[LAP_TAG_W-1:0];
       err_fresh_s1   <= fb_fresh;
-      err_ctl_s1     <= {fb_mu, 1'b0, 1'b0, fb_load, eff_freeze, fb_end};
+      err_ctl_s1     <= fb_ctl;
       err_fir_s1     <= fir_mem[fb_idx];
       err_phase_s1   <= nco_mem[fb_idx];
       err_bps_s1     <= bps_mem[fb_idx];
