@@ -719,9 +719,8 @@ module tb_crx_adapt;
     start_cycle = cycle;
     previous = adapt_taps;
 
+    // The first word can be delivered in the first cycle after the reset
     while (next_pil < count - 5) begin
-      @(negedge clk);
-      cycle++;
       if (reset_after_cycles > 0 && cycle - start_cycle >= reset_after_cycles) break;
       if (cycle - start_cycle > WATCHDOG_CYCLES) begin
         $display("ERROR: watchdog, run stalled at word %0d", next_pil);
@@ -831,6 +830,8 @@ module tb_crx_adapt;
         released = next_pil;
         next_pil++;
       end
+      @(negedge clk);
+      cycle++;
     end
   endtask
 
@@ -871,7 +872,6 @@ module tb_crx_adapt;
     apply_settings(0);
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
-    @(negedge clk);
   endtask
 
   // Check the reset values of the taps
