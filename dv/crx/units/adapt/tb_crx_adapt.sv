@@ -2,7 +2,9 @@
 
 module tb_crx_adapt;
 
+`ifdef CRX_ADAPT_XMODEL
   import imt_crx_model_pkg::*;
+`endif
 
   localparam int WORDS = 64 * 40;
   localparam int RESET_WORDS = 300;
@@ -585,6 +587,7 @@ module tb_crx_adapt;
   int model_checks = 0;
   int model_mismatches = 0;
 
+`ifdef CRX_ADAPT_XMODEL
   function automatic void cross_check_model(int count);
     imt_crx_adapt_model model;
     crx_cfg_t cfg;
@@ -676,6 +679,7 @@ module tb_crx_adapt;
       cfg.tap_q[t] = int'($signed(plan[j].values[24*t+12+:12]));
     end
   endfunction
+`endif
 
   // Drive one run: words in order with gaps, the other units at their latencies
   int cycle;
@@ -902,8 +906,14 @@ module tb_crx_adapt;
     plan_intervals(words / 64, 1'b1);
     draw_words(words);
     run_model(words);
+`ifdef CRX_ADAPT_XMODEL
     cross_check_model(words);
     $display("receiver model: %0d words compared, %0d differ", model_checks, model_mismatches);
+    if (model_checks < MIN_TAP_CHECKS / 2) begin
+      $display("ERROR: only %0d words compared with the receiver model", model_checks);
+      errors++;
+    end
+`endif
     reset_unit();
     check_reset_taps();
     $display("run 1: %0d words, %0d commit intervals", words, words / 64);
@@ -938,10 +948,6 @@ module tb_crx_adapt;
 
     // Every scenario must have run
     if (model_mismatches != 0) errors++;
-    if (model_checks < MIN_TAP_CHECKS / 2) begin
-      $display("ERROR: only %0d words compared with the receiver model", model_checks);
-      errors++;
-    end
     if (tap_checks < MIN_TAP_CHECKS) begin
       $display("ERROR: only %0d tap checks ran", tap_checks);
       errors++;
