@@ -37,13 +37,11 @@ module imt_crx_adapt_err (
   localparam integer LOW_PROD_W = SYM_W + LOW_W + 1;
   localparam integer HIGH_PROD_W = SYM_W + CMA_W - LOW_W;
   localparam integer CMA_OUT_W = CMA_PROD_W - CRX_ADAPT_CMA_SHIFT;
-  localparam integer ROT_OUT_W = ROT_SUM_W - CRX_ADAPT_ROT_SHIFT;
   localparam signed [SYM_W-1:0] LEVEL_1 = CRX_LVL[SYM_W-1:0];
   localparam signed [SYM_W-1:0] LEVEL_2 = LEVEL_1 * 2;
   localparam signed [SYM_W-1:0] LEVEL_3 = LEVEL_1 * 3;
   localparam signed [ERR_W-1:0] ERR_MAX = CRX_ADAPT_ERR_MAX[ERR_W-1:0];
   localparam signed [CMA_OUT_W-1:0] CMA_MAX = CRX_ADAPT_ERR_MAX[CMA_OUT_W-1:0];
-  localparam signed [ROT_OUT_W-1:0] ROT_MAX = CRX_ADAPT_ERR_MAX[ROT_OUT_W-1:0];
   localparam signed [CMA_PROD_W-1:0] CMA_HALF = 1 <<< (CRX_ADAPT_CMA_SHIFT - 1);
   localparam signed [ROT_SUM_W-1:0] ROT_HALF = 1 <<< (CRX_ADAPT_ROT_SHIFT - 1);
 
@@ -93,19 +91,16 @@ module imt_crx_adapt_err (
   endfunction
 
   // Round half away from zero after the fine rotation
+  // The rotated error stays within -860..860, so it needs no clamp.
   function automatic signed [ERR_W-1:0] round_rot;
     input signed [ROT_SUM_W-1:0] value;
-    // The rounding shift drops the low bits
+    // The rounding shift drops the low bits, and the high bits only repeat the sign
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [ROT_SUM_W-1:0] biased;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg signed [ROT_OUT_W-1:0] shifted;
     begin
-      biased  = value + ROT_HALF - {{(ROT_SUM_W - 1) {1'b0}}, value[ROT_SUM_W-1]};
-      shifted = biased[ROT_SUM_W-1:CRX_ADAPT_ROT_SHIFT];
-      if (shifted > ROT_MAX) round_rot = ERR_MAX;
-      else if (shifted < -ROT_MAX) round_rot = -ERR_MAX;
-      else round_rot = shifted[ERR_W-1:0];
+      biased    = value + ROT_HALF - {{(ROT_SUM_W - 1) {1'b0}}, value[ROT_SUM_W-1]};
+      round_rot = biased[CRX_ADAPT_ROT_SHIFT+:ERR_W];
     end
   endfunction
 
