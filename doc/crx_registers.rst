@@ -87,7 +87,9 @@ Bits not listed read as zero and are ignored on write.
    * - 0x010
      - FREQ_INIT
      - RW
-     - 23..0 FREQ_INIT, two's complement phase increment per symbol (0)
+     - 23..0 FREQ_INIT, two's complement phase increment per symbol (0).
+       A value beyond -2097152..2097152 (CRX_NCO_LIMIT) is stored as the
+       nearer limit
    * - 0x014
      - FREQ_LOOP
      - RW
@@ -97,7 +99,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x018
      - PHASE
      - RW
-     - 7..0 BPS_LIMIT, outlier ratio to the running mean in 1/32 (64)
+     - 7..0 BPS_LIMIT, outlier ratio to the running mean in 1/32 (96)
    * - 0x01C
      - PILOT
      - RW
@@ -115,8 +117,10 @@ Bits not listed read as zero and are ignored on write.
    * - 0x028
      - ADAPT
      - RW
-     - 3..0 MU_CMA (10), 7..4 MU_DD (11), 10..8 U_LOG2 (3), 31..16
-       CMA_RADIUS (13517). A U_LOG2 written above 4 is stored as 4
+     - 3..0 MU_CMA (10) and 7..4 MU_DD (11), step exponents of the CMA and
+       decision-directed updates (a larger value is a smaller step), 10..8
+       U_LOG2 (3), 31..16 CMA_RADIUS (13517, which is 13.2 L^2). A U_LOG2
+       written above 4 is stored as 4
    * - 0x02C
      - DEMAP
      - RW

@@ -164,6 +164,7 @@ module imt_crx_regs (
   localparam [CRX_TAP_IDX_W-1:0] TAP_INDEX_LAST = TAP_INDEX_LAST_VALUE[CRX_TAP_IDX_W-1:0];
   localparam [CRX_U_LOG2_W-1:0] U_LOG2_TOP = CRX_U_LOG2_MAX[CRX_U_LOG2_W-1:0];
   localparam [CRX_CTAP_W-1:0] TAP_ONE = CRX_TAP_ONE[CRX_CTAP_W-1:0];
+  localparam signed [CRX_NCO_W-1:0] NCO_LIMIT = CRX_NCO_LIMIT[CRX_NCO_W-1:0];
 
   genvar i;
   integer n;
@@ -233,9 +234,14 @@ module imt_crx_regs (
   // ---------------------------------------------------------------------------
   // Pending settings
 
-  wire [  CRX_SLIP_W-1:0] slip_wr = pwdata[CRX_PILOT_SLIP_LO+:CRX_SLIP_W];
-  wire [ CRX_GAIN4_W-1:0] loss_wr = pwdata[CRX_PILOT_LOSS_LO+:CRX_GAIN4_W];
+  wire [CRX_SLIP_W-1:0] slip_wr = pwdata[CRX_PILOT_SLIP_LO+:CRX_SLIP_W];
+  wire [CRX_GAIN4_W-1:0] loss_wr = pwdata[CRX_PILOT_LOSS_LO+:CRX_GAIN4_W];
   wire [CRX_U_LOG2_W-1:0] u_log2_wr = pwdata[CRX_ADAPT_U_LOG2_LO+:CRX_U_LOG2_W];
+
+  // Clamp FREQ_INIT to the oscillator's range
+  wire signed [CRX_NCO_W-1:0] freq_init_wr = pwdata[CRX_NCO_W-1:0];
+  wire [CRX_NCO_W-1:0] freq_init_wr_sat = (freq_init_wr > NCO_LIMIT) ? NCO_LIMIT
+      : (freq_init_wr < -NCO_LIMIT) ? -NCO_LIMIT : freq_init_wr;
 
   // Store a count of 0 as 1 and a U_LOG2 above its range as the top value
   always @(posedge clk or negedge rst_n) begin
@@ -250,7 +256,7 @@ module imt_crx_regs (
         set_pend_q[SET_SAT_LO+:CRX_SAT_CNT_W] <= pwdata[CRX_INPUT_SAT_LO+:CRX_SAT_CNT_W];
       end
       if (reg_wr[SEL_FREQ_INIT]) begin
-        set_pend_q[SET_FREQ_INIT_LO+:CRX_NCO_W] <= pwdata[CRX_NCO_W-1:0];
+        set_pend_q[SET_FREQ_INIT_LO+:CRX_NCO_W] <= freq_init_wr_sat;
       end
       if (reg_wr[SEL_FREQ_LOOP]) begin
         set_pend_q[SET_FREQ_GAIN_LO+:CRX_GAIN4_W] <= pwdata[CRX_FLOOP_FREQ_GAIN_LO+:CRX_GAIN4_W];

@@ -53,7 +53,7 @@
 #define CRX_INPUT_SAT_SHIFT       16u
 #define CRX_INPUT_SAT_MASK        0x007F0000u
 
-/* FREQ_INIT */
+/* FREQ_INIT; a value beyond +-2^21 is stored as +-2^21 */
 #define CRX_FREQ_INIT_MASK        0x00FFFFFFu
 
 /* FREQ_LOOP */
@@ -160,7 +160,7 @@
 #define CRX_INPUT_RESET           0x00040140u
 #define CRX_FREQ_INIT_RESET       0x00000000u
 #define CRX_FREQ_LOOP_RESET       0x00400045u
-#define CRX_PHASE_RESET           0x00000040u
+#define CRX_PHASE_RESET           0x00000060u
 #define CRX_PILOT_RESET           0x00004220u
 #define CRX_ACQ_WORDS_RESET       0x04001000u
 #define CRX_ACQ_TIMEOUT_RESET     0x00004000u

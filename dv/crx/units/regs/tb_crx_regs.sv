@@ -65,7 +65,7 @@ module tb_crx_regs;
     case (word)
       W_INPUT: return {9'd0, 7'd4, 16'd320};
       W_FREQ_LOOP: return {16'd64, 8'd0, 4'd4, 4'd5};
-      W_PHASE: return 32'd64;
+      W_PHASE: return 32'd96;
       W_PILOT: return {16'd0, 4'd4, 2'd0, 2'd2, 8'd32};
       W_ACQ_WORDS: return {16'd1024, 16'd4096};
       W_ACQ_TIMEOUT: return 32'd16384;
@@ -85,12 +85,18 @@ module tb_crx_regs;
     bit [1:0] slip;
     bit [3:0] loss;
     bit [2:0] u_log2;
+    int freq;
     if (word >= W_TAP_STAGE && word < W_TAP_STAGE + TAPS)
       return {4'd0, tap_component(data[27:16]), 4'd0, tap_component(data[11:0])};
     case (word)
       W_CTRL: return data & 32'h3;
       W_INPUT: return data & 32'h007F_FFFF;
-      W_FREQ_INIT: return data & 32'h00FF_FFFF;
+      W_FREQ_INIT: begin
+        freq = int'($signed(data[23:0]));
+        if (freq > 2097152) freq = 2097152;
+        if (freq < -2097152) freq = -2097152;
+        return 32'(freq) & 32'h00FF_FFFF;
+      end
       W_FREQ_LOOP: return data & 32'hFFFF_00FF;
       W_PHASE: return data & 32'hFF;
       W_PILOT: begin
@@ -650,6 +656,15 @@ module tb_crx_regs;
     write(12'h028, 32'h0000_0700);
     read(12'h028, rdata);
     if (rdata != 32'h0000_0400) fail($sformatf("U_LOG2 of 7 stored as %h", rdata));
+    write(12'h010, 32'h0020_0001);
+    read(12'h010, rdata);
+    if (rdata != 32'h0020_0000) fail($sformatf("FREQ_INIT above the limit stored as %h", rdata));
+    write(12'h010, 32'h00DF_FFFF);
+    read(12'h010, rdata);
+    if (rdata != 32'h00E0_0000) fail($sformatf("FREQ_INIT below the limit stored as %h", rdata));
+    write(12'h010, 32'h001F_FFFF);
+    read(12'h010, rdata);
+    if (rdata != 32'h001F_FFFF) fail($sformatf("FREQ_INIT inside the limit stored as %h", rdata));
     write(12'h100, 32'h0800_0800);
     read(12'h100, rdata);
     if (rdata != 32'h0801_0801) fail($sformatf("tap -2048 stored as %h", rdata));
