@@ -31,11 +31,12 @@ module imt_crx_demap (
   localparam [CRX_DEM_GAIN_W-1:0] GAIN_RESET = 8'd16;
 
   genvar s;
+  integer n;
   genvar d;
   genvar g;
 
   // ---------------------------------------------------------------------------
-  // Input register and the settings copy at commit boundaries
+  // Input register, the symbols that count for the noise estimate and the settings copy
 
   reg d0_valid;
   reg [CRX_TAG_W-1:0] d0_tag;
@@ -43,6 +44,7 @@ module imt_crx_demap (
   reg [CRX_SYM_BUS_W-1:0] d0_x;
   reg [CRX_SYM_BUS_W-1:0] d0_y;
   reg [CRX_SYMS-1:0] d0_erase;
+  reg [CRX_SYMS-1:0] d0_counted;
   reg [CRX_DEM_GAIN_W-1:0] gain_q;
   reg [CRX_DEM_PRIOR_W-1:0] prior_q;
 
@@ -67,6 +69,9 @@ module imt_crx_demap (
       d0_x     <= pil_x;
       d0_y     <= pil_y;
       d0_erase <= pil_erase;
+      for (n = 0; n < CRX_SYMS; n = n + 1) begin
+        d0_counted[n] <= (pil_lane != n[CRX_LANE_W-1:0]) && !pil_erase[n];
+      end
     end
   end
 
@@ -79,22 +84,21 @@ module imt_crx_demap (
   wire [CRX_DEM_SHIFT_W-1:0] shift_y;
 
   imt_crx_demap_noise u_noise (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .pil_valid(pil_valid),
-      .pil_tag  (pil_tag),
-      .d0_valid (d0_valid),
-      .d0_tag   (d0_tag),
-      .d0_lane  (d0_lane),
-      .d0_x     (d0_x),
-      .d0_y     (d0_y),
-      .d0_erase (d0_erase),
-      .recip_x  (recip_x),
-      .recip_y  (recip_y),
-      .shift_x  (shift_x),
-      .shift_y  (shift_y),
-      .noise_x  (dem_noise_x),
-      .noise_y  (dem_noise_y)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pil_valid (pil_valid),
+      .pil_tag   (pil_tag),
+      .d0_valid  (d0_valid),
+      .d0_tag    (d0_tag),
+      .d0_counted(d0_counted),
+      .d0_x      (d0_x),
+      .d0_y      (d0_y),
+      .recip_x   (recip_x),
+      .recip_y   (recip_y),
+      .shift_x   (shift_x),
+      .shift_y   (shift_y),
+      .noise_x   (dem_noise_x),
+      .noise_y   (dem_noise_y)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,10 +9,9 @@ module imt_crx_demap_noise (
 
     input wire         d0_valid,
     input wire [ 15:0] d0_tag,
-    input wire [  4:0] d0_lane,
+    input wire [ 20:0] d0_counted,
     input wire [419:0] d0_x,
     input wire [419:0] d0_y,
-    input wire [ 20:0] d0_erase,
 
     output reg [ 8:0] recip_x,
     output reg [ 8:0] recip_y,
@@ -78,21 +77,14 @@ module imt_crx_demap_noise (
   // ---------------------------------------------------------------------------
   // Counted symbols, their rank in lane order and their errors
 
-  wire [CRX_SYMS-1:0] counted_d0;
   reg [CRX_SYMS*RANK_W-1:0] rank_d0;
   reg [RANK_W-1:0] total_d0;
-
-  generate
-    for (j = 0; j < CRX_SYMS; j = j + 1) begin : g_counted
-      assign counted_d0[j] = (d0_lane != j) && !d0_erase[j];
-    end
-  endgenerate
 
   always @* begin
     total_d0 = {RANK_W{1'b0}};
     for (k = 0; k < CRX_SYMS; k = k + 1) begin
       rank_d0[k*RANK_W+:RANK_W] = total_d0;
-      total_d0 = total_d0 + {{(RANK_W - 1) {1'b0}}, counted_d0[k]};
+      total_d0 = total_d0 + {{(RANK_W - 1) {1'b0}}, d0_counted[k]};
     end
   end
 
@@ -114,7 +106,7 @@ module imt_crx_demap_noise (
   always @(posedge clk) begin
     if (d0_valid) begin
       n1_tag     <= d0_tag;
-      n1_counted <= counted_d0;
+      n1_counted <= d0_counted;
       n1_rank    <= rank_d0;
       n1_total   <= total_d0;
       for (k = 0; k < CRX_SYMS; k = k + 1) begin

@@ -138,3 +138,47 @@ bind imt_crx_demap imt_crx_demap_checker u_demap_checker (
     .pend_valid(u_noise.pend_valid),
     .win_count_q(u_noise.win_count_q)
 );
+
+// Assertions of one dimension's LLR pair
+module imt_crx_demap_dim_checker (
+    input logic              clk,
+    input logic              d2_valid,
+    input logic signed [6:0] sign_value,
+    input logic signed [6:0] amp_value,
+    input logic        [4:0] d3_llr_sign,
+    input logic        [4:0] d3_llr_amp
+);
+
+  logic d3_valid;
+
+  always_ff @(posedge clk) d3_valid <= d2_valid;
+
+  // Saturation selects: above, below or inside the LLR range
+  a_sign_sat_onehot :
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
+      d2_valid |-> $onehot({sign_value > 7'sd15, sign_value < -7'sd15,
+                            sign_value >= -7'sd15 && sign_value <= 7'sd15}));
+
+  a_amp_sat_onehot :
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
+      d2_valid |-> $onehot({amp_value > 7'sd15, amp_value < -7'sd15,
+                            amp_value >= -7'sd15 && amp_value <= 7'sd15}));
+
+  a_sign_range :
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
+      d2_valid |-> sign_value >= -7'sd31 && sign_value <= 7'sd31);
+
+  a_llr_not_min :
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
+      d3_valid |-> d3_llr_sign != 5'b10000 && d3_llr_amp != 5'b10000);
+
+endmodule
+
+bind imt_crx_demap_dim imt_crx_demap_dim_checker u_dim_checker (
+    .clk(clk),
+    .d2_valid(d2_valid),
+    .sign_value(sign_value),
+    .amp_value(amp_value),
+    .d3_llr_sign(d3_llr_sign),
+    .d3_llr_amp(d3_llr_amp)
+);
