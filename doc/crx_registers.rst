@@ -374,8 +374,15 @@ Requests that meet
      - The counter stays at 0xFFFFFFFF
    * - IRQ_STATUS clear and an event on the same bit
      - The bit stays set
+   * - A command written while the same command is pending
+     - One command, committed once
+   * - Command written while the datapath is in reset or before word 0
+     - It stays pending until the first tag-63 edge and acts from word 64
    * - TAP_DATA read and a change of ``adapt_taps``
      - The read returns the tap as it is in the access cycle
+   * - Snapshot and clear in one CNT_CTRL write
+     - The snapshot takes the counts up to the cycle before the access, and
+       the counters restart from the access cycle's increments
    * - An event and ``presetn`` taking effect
      - The event is lost
 
@@ -413,7 +420,41 @@ Verification
 The unit testbench (``dv/crx/units/regs``) drives the APB port and every
 datapath input at random and compares the unit in every cycle with a
 cycle-by-cycle model written from this chapter: every response and read
-value, every ``cfg_*`` output and ``irq``. The bound checker
-``imt_crx_regs_checker`` carries the APB protocol, pready and pslverr rules,
-the commit timing, counter saturation, ``irq`` and the one-hot register
-select as assertions.
+value, every ``cfg_*`` output and ``irq``. Besides random transfers with
+words, events and status changing underneath, it runs these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What is checked
+   * - Reset values
+     - Every mapped register after reset, and again after a register reset
+       at the end
+   * - Map
+     - Every one of the 1,024 word addresses: pslverr and zero read data on
+       unmapped ones, pslverr on writes to read-only ones, all-ones and
+       random writes to every RW register, byte address bits ignored
+   * - Stored-as rules
+     - SLIP_CONFIRM and LOSS_LIMIT of 0, U_LOG2 of 7, FREQ_INIT beyond both
+       limits, a tap component of -2048, TAP_INDEX of 36 and 63
+   * - Commit timing
+     - Writes at random times against random word gaps; writes in the
+       cycle before word 0 and in the cycle of word 0 after a datapath reset
+   * - Tap load
+     - TAP_LOAD refused outside FREEZE, loads inside it, a load discarded by
+       FREEZE = 0, readback of all 36 applied taps
+   * - Interrupt
+     - Each bit with its mask, an event in the access cycle of its clear
+   * - Counters
+     - Snapshots and clears with events in the access cycle, every counter
+       saturated from a value the testbench deposits near the top
+   * - Resets
+     - presetn in traffic, crx_rst_n in traffic with pending writes and a
+       pending command, and an access in the first cycle after each
+
+A pass needs at least 3,000 reads, 2,000 accepted writes, 400 error
+responses, 150 word commits and 5 tap loads. The bound checker
+``imt_crx_regs_checker`` carries the APB protocol, the pready and pslverr
+rules, the commit timing, counter saturation, ``irq`` and the one-hot
+register and tap selects as assertions.
