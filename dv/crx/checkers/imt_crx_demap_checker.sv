@@ -149,10 +149,6 @@ module imt_crx_demap_dim_checker (
     input logic        [4:0] d3_llr_amp
 );
 
-  logic d3_valid;
-
-  always_ff @(posedge clk) d3_valid <= d2_valid;
-
   // Saturation selects: above, below or inside the LLR range
   a_sign_sat_onehot :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
@@ -170,7 +166,7 @@ module imt_crx_demap_dim_checker (
 
   a_llr_not_min :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
-      d3_valid |-> d3_llr_sign != 5'b10000 && d3_llr_amp != 5'b10000);
+      $past(d2_valid) |-> d3_llr_sign != 5'b10000 && d3_llr_amp != 5'b10000);
 
 endmodule
 
