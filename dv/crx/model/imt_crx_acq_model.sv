@@ -59,7 +59,9 @@ class imt_crx_acq_model;
     int next;
     int cma_words;
     bit took_copy;
+    bit timeout;
     clear_outputs();
+    timeout = 0;
     took_copy = 0;
     if ((w & (CRX_COMMIT_WORDS - 1)) == 0) begin
       copy = cfg;
@@ -86,6 +88,7 @@ class imt_crx_acq_model;
       reinit_all = 1;
       freq_reload = 1;
       acq_count = 0;
+      timeout = 1;
     end else if (state == CRX_ST_LOCKED && flags[CRX_WFLAG_LOS]) begin
       next = CRX_ST_CMA;
     end else if (state == CRX_ST_LOCKED && copy.loss_limit != 0 && $countones(loss_window) >= copy.loss_limit) begin
@@ -108,6 +111,7 @@ class imt_crx_acq_model;
       state_count = 0;
       acq_count = 0;
     end
+    if (timeout) state_count = 0;
     if (next != state) state_count = 0;
     if (next == CRX_ST_LOCKED && state != CRX_ST_LOCKED) begin
       acq_count = 0;

@@ -173,7 +173,7 @@ class imt_crx_adapt_model;
   // Error and scaled gradient of released word w
   //   state: acq_state in the release cycle; fir, bps: the word's equalizer and phase-search outputs
   function void release_word(int w, int state, const ref crx_sym_word_t fir, const ref int grad_phase[CRX_GRAD_LANES],
-                             const ref crx_sym_word_t bps, int u_x, int u_y, const ref int fb_quad[2],
+                             const ref crx_sym_word_t bps, input int u_x, input int u_y, const ref int fb_quad[2],
                              const ref bit fb_dd[2], const ref int fb_lane[2], const ref bit [1:0] fb_pilot[2],
                              const ref crx_cfg_t cfg);
     int slot;

@@ -59,7 +59,7 @@ class imt_crx_bps_model;
   endfunction
 
   // Word sums of the 32 test phases over one polarization
-  function void word_sums(const ref crx_sym_word_t word, int p);
+  function void word_sums(const ref crx_sym_word_t word, input int p);
     int r_i, r_q, v_i, v_q, t_i, t_q, m;
     for (int b = 0; b < CRX_BPS_PHASES; b++) sums_new[p][b] = 0;
     for (int j = 0; j < CRX_SYMS; j++) begin
@@ -114,12 +114,12 @@ class imt_crx_bps_model;
   endfunction
 
   // Derotate one polarization by its unwrapped index
-  static function void derotate(ref int sym_i[CRX_SYMS], ref int sym_q[CRX_SYMS], int u);
+  static function void derotate(ref int sym_i[CRX_SYMS], ref int sym_q[CRX_SYMS], input int u);
     for (int j = 0; j < CRX_SYMS; j++) imt_crx_tables::derot(sym_i[j], sym_q[j], 8 * u, sym_i[j], sym_q[j]);
   endfunction
 
   // Take word w; returns 1 with word w-1 in out once w >= 1
-  function bit push(const ref crx_sym_word_t in_word, int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out);
+  function bit push(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out);
     bit released;
     word_sums(in_word, 0);
     word_sums(in_word, 1);

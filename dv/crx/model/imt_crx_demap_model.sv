@@ -81,7 +81,7 @@ class imt_crx_demap_model;
   endfunction
 
   // One released word: symbols in aligned, turned and swapped order
-  function void process(const ref crx_sym_word_t in_word, int pilot_lane, bit [CRX_SYMS-1:0] lane_erase,
+  function void process(const ref crx_sym_word_t in_word, input int pilot_lane, input bit [CRX_SYMS-1:0] lane_erase,
                         const ref crx_cfg_t cfg);
     int w;
     int s;

@@ -146,7 +146,7 @@ class imt_crx_nco_model;
   endfunction
 
   // Derotate one equalizer word and feed the detector
-  function void process(const ref crx_sym_word_t in_word, int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
+  function void process(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
                         ref int grad_phase[CRX_GRAD_LANES]);
     int phase;
     int index;
@@ -181,7 +181,7 @@ class imt_crx_nco_model;
     detect(out.yi, out.yq, index);
   endfunction
 
-  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], int index);
+  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], input int index);
     int a_r, a_i, b_r, b_i;
     longint d_r, d_i, e_r, e_i;
     for (int i = 0; i < CRX_FREQ_PAIRS; i++) begin

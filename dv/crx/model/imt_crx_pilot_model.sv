@@ -220,7 +220,7 @@ class imt_crx_pilot_model;
   endfunction
 
   // Store one word of the phase search
-  function void store(const ref crx_sym_word_t in_word, bit outlier_x, bit outlier_y);
+  function void store(const ref crx_sym_word_t in_word, input bit outlier_x, input bit outlier_y);
     int slot;
     slot = words_in & (RING - 1);
     for (int j = 0; j < CRX_SYMS; j++) begin
@@ -386,7 +386,7 @@ class imt_crx_pilot_model;
   endfunction
 
   // Store word w+4 and release word w; state is acq_state in the release cycle
-  function bit push(const ref crx_sym_word_t in_word, bit outlier_x, bit outlier_y, int state,
+  function bit push(const ref crx_sym_word_t in_word, input bit outlier_x, input bit outlier_y, input int state,
                     const ref crx_cfg_t cfg);
     int w;
     bit locked;
