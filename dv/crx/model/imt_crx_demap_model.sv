@@ -1,8 +1,8 @@
 // Demapper model
 
 class imt_crx_demap_model;
-  localparam int NOISE_INIT = 512;
-  localparam int NOISE_DELAY = 16;
+  localparam int NOISE_INIT = CRX_DEM_NOISE_INIT;
+  localparam int NOISE_DELAY = CRX_DEM_NOISE_DELAY;
 
   int  recip[64];
 

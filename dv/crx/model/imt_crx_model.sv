@@ -79,7 +79,7 @@ class imt_crx_model;
   // pslverr of a write: TAP_LOAD assumed set for CMD, an index in range for TAP_INDEX
   function bit write_is_error(bit [11:0] addr);
     bit [31:0] data;
-    data = {addr[11:2], 2'b00} == 12'h008 ? 32'h2 : 32'h0;
+    data = {addr[11:2], 2'b00} == CRX_REG_CMD ? 32'h2 : 32'h0;
     return regs_unit.write_is_error(addr, data);
   endfunction
 
@@ -98,17 +98,17 @@ class imt_crx_model;
     data = 0;
     if (regs_unit.read_is_error(addr)) return 0;
     case ({addr[11:2], 2'b00})
-      12'h034: begin
+      CRX_REG_TAP_DATA: begin
         index = regs_unit.tap_index;
         data = imt_crx_regs_model::tap_word(adapt_unit.tap_i[index], adapt_unit.tap_q[index]);
       end
-      12'h040: begin
+      CRX_REG_STATUS: begin
         data[1:0] = 2'(acq_unit.state);
         data[2] = acq_unit.locked();
         data[3] = pilot_unit.swap;
         data[5:4] = 2'(pilot_unit.skew);
       end
-      12'h044: begin
+      CRX_REG_PILOT_STATUS: begin
         data[4:0] = 5'(pilot_unit.lane[0]);
         data[12:8] = 5'(pilot_unit.lane[1]);
         data[17:16] = 2'(pilot_unit.rot_status[0]);
@@ -116,8 +116,8 @@ class imt_crx_model;
         data[20] = pilot_unit.poly_status[0][0];
         data[21] = pilot_unit.poly_status[1][0];
       end
-      12'h048: data = 32'(nco_unit.freq);
-      12'h04C: data = {16'(demap_unit.noise_y), 16'(demap_unit.noise_x)};
+      CRX_REG_FREQ: data = 32'(nco_unit.freq);
+      CRX_REG_NOISE: data = {16'(demap_unit.noise_y), 16'(demap_unit.noise_x)};
       default: data = regs_unit.read(addr);
     endcase
     return data;

@@ -2,31 +2,31 @@
 
 class imt_crx_regs_model;
   // Addresses
-  localparam bit [11:0] ADDR_ID = 12'h000;
-  localparam bit [11:0] ADDR_CTRL = 12'h004;
-  localparam bit [11:0] ADDR_CMD = 12'h008;
-  localparam bit [11:0] ADDR_INPUT = 12'h00C;
-  localparam bit [11:0] ADDR_FREQ_INIT = 12'h010;
-  localparam bit [11:0] ADDR_FREQ_LOOP = 12'h014;
-  localparam bit [11:0] ADDR_PHASE = 12'h018;
-  localparam bit [11:0] ADDR_PILOT = 12'h01C;
-  localparam bit [11:0] ADDR_ACQ_WORDS = 12'h020;
-  localparam bit [11:0] ADDR_ACQ_TIMEOUT = 12'h024;
-  localparam bit [11:0] ADDR_ADAPT = 12'h028;
-  localparam bit [11:0] ADDR_DEMAP = 12'h02C;
-  localparam bit [11:0] ADDR_TAP_INDEX = 12'h030;
-  localparam bit [11:0] ADDR_TAP_DATA = 12'h034;
-  localparam bit [11:0] ADDR_STATUS = 12'h040;
-  localparam bit [11:0] ADDR_PILOT_STATUS = 12'h044;
-  localparam bit [11:0] ADDR_FREQ = 12'h048;
-  localparam bit [11:0] ADDR_NOISE = 12'h04C;
-  localparam bit [11:0] ADDR_IRQ_STATUS = 12'h050;
-  localparam bit [11:0] ADDR_IRQ_MASK = 12'h054;
-  localparam bit [11:0] ADDR_CNT_CTRL = 12'h058;
-  localparam bit [11:0] ADDR_COUNT = 12'h080;
-  localparam bit [11:0] ADDR_TAP_STAGE = 12'h100;
-  localparam bit [31:0] ID_VALUE = 32'h4352_5801;
-  localparam int COUNTERS = 7;
+  localparam bit [11:0] ADDR_ID = CRX_REG_ID;
+  localparam bit [11:0] ADDR_CTRL = CRX_REG_CTRL;
+  localparam bit [11:0] ADDR_CMD = CRX_REG_CMD;
+  localparam bit [11:0] ADDR_INPUT = CRX_REG_INPUT;
+  localparam bit [11:0] ADDR_FREQ_INIT = CRX_REG_FREQ_INIT;
+  localparam bit [11:0] ADDR_FREQ_LOOP = CRX_REG_FREQ_LOOP;
+  localparam bit [11:0] ADDR_PHASE = CRX_REG_PHASE;
+  localparam bit [11:0] ADDR_PILOT = CRX_REG_PILOT;
+  localparam bit [11:0] ADDR_ACQ_WORDS = CRX_REG_ACQ_WORDS;
+  localparam bit [11:0] ADDR_ACQ_TIMEOUT = CRX_REG_ACQ_TIMEOUT;
+  localparam bit [11:0] ADDR_ADAPT = CRX_REG_ADAPT;
+  localparam bit [11:0] ADDR_DEMAP = CRX_REG_DEMAP;
+  localparam bit [11:0] ADDR_TAP_INDEX = CRX_REG_TAP_INDEX;
+  localparam bit [11:0] ADDR_TAP_DATA = CRX_REG_TAP_DATA;
+  localparam bit [11:0] ADDR_STATUS = CRX_REG_STATUS;
+  localparam bit [11:0] ADDR_PILOT_STATUS = CRX_REG_PILOT_STATUS;
+  localparam bit [11:0] ADDR_FREQ = CRX_REG_FREQ;
+  localparam bit [11:0] ADDR_NOISE = CRX_REG_NOISE;
+  localparam bit [11:0] ADDR_IRQ_STATUS = CRX_REG_IRQ_STATUS;
+  localparam bit [11:0] ADDR_IRQ_MASK = CRX_REG_IRQ_MASK;
+  localparam bit [11:0] ADDR_CNT_CTRL = CRX_REG_CNT_CTRL;
+  localparam bit [11:0] ADDR_COUNT = CRX_REG_CNT_BASE;
+  localparam bit [11:0] ADDR_TAP_STAGE = CRX_REG_TAP_STAGE_BASE;
+  localparam bit [31:0] ID_VALUE = CRX_ID_VALUE;
+  localparam int COUNTERS = CRX_COUNTERS;
 
   // Counter numbers
   localparam int CNT_WORDS_OUT = 0;
@@ -58,26 +58,26 @@ class imt_crx_regs_model;
   endfunction
 
   static function void defaults(ref crx_cfg_t cfg);
-    cfg.los_thresh = 256;
-    cfg.sat_limit = 4;
-    cfg.freq_init = 0;
-    cfg.freq_gain = 5;
-    cfg.slope_gain = 4;
-    cfg.fd_thresh = 64;
-    cfg.bps_limit = 64;
-    cfg.lane_margin = 32;
-    cfg.slip_confirm = 2;
-    cfg.loss_limit = 4;
-    cfg.cma_words = 4096;
-    cfg.sync_timeout = 1024;
-    cfg.acq_timeout = 16384;
+    cfg.los_thresh = CRX_LOS_THRESH_DEFAULT;
+    cfg.sat_limit = CRX_SAT_LIMIT_DEFAULT;
+    cfg.freq_init = $signed(CRX_FREQ_INIT_DEFAULT);
+    cfg.freq_gain = CRX_FREQ_GAIN_DEFAULT;
+    cfg.slope_gain = CRX_SLOPE_GAIN_DEFAULT;
+    cfg.fd_thresh = CRX_FD_THRESH_DEFAULT;
+    cfg.bps_limit = CRX_BPS_LIMIT_DEFAULT;
+    cfg.lane_margin = CRX_LANE_MARGIN_DEFAULT;
+    cfg.slip_confirm = CRX_SLIP_CONFIRM_DEFAULT;
+    cfg.loss_limit = CRX_LOSS_LIMIT_DEFAULT;
+    cfg.cma_words = CRX_CMA_WORDS_DEFAULT;
+    cfg.sync_timeout = CRX_SYNC_TIMEOUT_DEFAULT;
+    cfg.acq_timeout = CRX_ACQ_TIMEOUT_DEFAULT;
     cfg.hold_cma = 0;
     cfg.freeze = 0;
     cfg.restart = 0;
-    cfg.mu_cma = 10;
-    cfg.mu_dd = 11;
-    cfg.u_log2 = 3;
-    cfg.cma_radius = 13517;
+    cfg.mu_cma = CRX_MU_CMA_DEFAULT;
+    cfg.mu_dd = CRX_MU_DD_DEFAULT;
+    cfg.u_log2 = CRX_U_LOG2_DEFAULT;
+    cfg.cma_radius = CRX_CMA_RADIUS_DEFAULT;
     cfg.tap_load = 0;
     for (int t = 0; t < CRX_FILTERS * CRX_TAPS; t++) begin
       cfg.tap_i[t] = 0;
@@ -85,8 +85,8 @@ class imt_crx_regs_model;
     end
     cfg.tap_i[CRX_F_XX*CRX_TAPS+CRX_TAP_CENTER] = CRX_TAP_ONE;
     cfg.tap_i[CRX_F_YY*CRX_TAPS+CRX_TAP_CENTER] = CRX_TAP_ONE;
-    cfg.llr_gain = 16;
-    cfg.prior = 0;
+    cfg.llr_gain = CRX_LLR_GAIN_DEFAULT;
+    cfg.prior = CRX_PRIOR_DEFAULT;
   endfunction
 
   // presetn: every register, counter and interrupt bit

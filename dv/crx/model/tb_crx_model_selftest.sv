@@ -3,6 +3,10 @@
 module tb_crx_model_selftest;
   import imt_crx_model_pkg::*;
 
+  `include "imt_crx_phase_tables.vh"
+  `include "imt_crx_adapt_cos.vh"
+  `include "imt_crx_recip.vh"
+
   localparam int PILOT_LANE = 7;
   localparam int AMP = 16;
   localparam int BIT_RING = 1 << 16;
@@ -183,6 +187,25 @@ module tb_crx_model_selftest;
     return OFFSET_RANGE + 1;
   endfunction
 
+  // Compare the model's tables, built from the chapters' formulas, with the generated ones
+  function automatic int check_tables();
+    int errors;
+    errors = 0;
+    for (int k = 0; k <= 256; k++) begin
+      if (imt_crx_tables::sine[k] != int'(CRX_SIN_TABLE[12*k+:12])) errors++;
+      if (model.adapt_unit.cosine[k] != int'(CRX_ADAPT_COS[11*k+:11])) errors++;
+    end
+    for (int b = 0; b < CRX_BPS_PHASES; b++) begin
+      if (model.bps_unit.rot_c[b] != int'(CRX_BPS_COS_TABLE[8*b+:8])) errors++;
+      if (model.bps_unit.rot_s[b] != int'($signed(CRX_BPS_SIN_TABLE[8*b+:8]))) errors++;
+    end
+    for (int n = 0; n < 20; n++)
+      if (imt_crx_nco_model::atan_step(n) != int'(CRX_ATAN_TABLE[20*n+:20])) errors++;
+    for (int j = 0; j < 64; j++)
+      if (model.demap_unit.recip[j] != int'(CRX_DEM_RECIP_TABLE[CRX_DEM_RECIP_W*j+:CRX_DEM_RECIP_W])) errors++;
+    return errors;
+  endfunction
+
   initial begin
     real    angle;
     real    freq;
@@ -208,12 +231,16 @@ module tb_crx_model_selftest;
              words, angle, freq / 2.0, sigma);
     model = new();
     source = new(angle, freq, sigma, seed);
+    if (check_tables() != 0) begin
+      $error("%0d constant table entries differ from the generated tables", check_tables());
+      failures++;
+    end else $display("selftest: constant tables agree with the generated ones");
     model.reset_registers();
     model.reset_datapath();
 
     // Raise BPS_LIMIT to three times the mean, because at the reset value of twice the
     // mean the metric's own spread flags about one word in a thousand in steady noise
-    model.write_register(12'h018, 32'd96);
+    model.write_register(CRX_REG_PHASE, 32'd96);
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
