@@ -41,6 +41,7 @@ class imt_crx_pilot_model;
 
   // Tracker per pilot, index pilot mod RING
   int  quad_at[2][RING];
+  int  last_decided;
   int  decision_at[2][RING];
   bit [1:0] predicted_at[2][RING];
 
@@ -111,6 +112,13 @@ class imt_crx_pilot_model;
     common = 0;
     skew = 0;
     swap = 0;
+    last_decided = -1;
+  endfunction
+
+  // Quadrant of output p at pilot k; it holds after the last decided pilot
+  function int quadrant_at(int p, int k);
+    if (k > last_decided) return rot_status[p];
+    return quad_at[p][k&(RING-1)];
   endfunction
 
   function void clear_checkers();
@@ -346,6 +354,7 @@ class imt_crx_pilot_model;
           rot_status[p] = out_rot[p];
           poly_status[p] = out_poly[p];
         end
+        last_decided = w + 1;
       end else begin
         ev_singular = 1;
         clear_checkers();
@@ -383,6 +392,7 @@ class imt_crx_pilot_model;
       rot_status[p] = quadrant;
       generator[p] = advance(generator[p], out_poly[p]);
     end
+    last_decided = w + 1;
   endfunction
 
   // Store word w+4 and release word w; state is acq_state in the release cycle
@@ -464,7 +474,7 @@ class imt_crx_pilot_model;
           raw_slot = prev;
           raw_lane = CRX_SYMS + j - delay[p];
         end
-        quadrant = locked ? quad_at[p][(j < common ? w - 1 : w)&(RING-1)] : 0;
+        quadrant = quadrant_at(p, j < common ? w - 1 : w);
         turn(line_i[p][raw_slot][raw_lane], line_q[p][raw_slot][raw_lane], quadrant, value_i, value_q);
         if (out_p == 0) begin
           rel_word.xi[j] = value_i;
