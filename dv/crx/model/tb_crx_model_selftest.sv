@@ -219,6 +219,8 @@ module tb_crx_model_selftest;
     freq = 2.0e-4;
     sigma = 1.5;
     if ($value$plusargs("sigma=%f", sigma)) ;
+    if ($value$plusargs("freq=%f", freq)) ;
+    if ($value$plusargs("angle=%f", angle)) ;
     failures = 0;
     lock_word = -1;
     checked_words = 0;
@@ -295,6 +297,22 @@ module tb_crx_model_selftest;
     end
     if (checked_words < (words - lock_bound) / 2) begin
       $error("only %0d words checked", checked_words);
+      failures++;
+    end
+    // Counters and status against what the test saw
+    model.write_register(CRX_REG_CNT_CTRL, 32'h1);
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT) != expected_word) begin
+      $error("WORDS_OUT reads %0d, %0d words were popped", model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT),
+             expected_word);
+      failures++;
+    end
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS) != 0 ||
+        model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS) != 0) begin
+      $error("lock losses or slips counted on a clean signal");
+      failures++;
+    end
+    if (model.read_register(CRX_REG_STATUS) != 32'h7) begin
+      $error("STATUS reads %h, locked without swap or skew expected", model.read_register(CRX_REG_STATUS));
       failures++;
     end
     $display("selftest: lock word %0d, %0d words checked, %0d bit errors, %0d erased words",
