@@ -211,7 +211,7 @@ class imt_crx_model;
                           pilot_unit.ev_disagree, pilot_unit.ev_slip, regs_unit.committed);
     adapt_unit.request(w, acq_unit.reinit_all, acq_unit.reinit_y);
     if (acq_unit.freq_reload) nco_unit.reload(w);
-    if (acq_unit.restart) pilot_unit.restart();
+    if (acq_unit.restart) pilot_unit.request_restart();
 
     // Events
     if (pilot_unit.ev_slip) begin

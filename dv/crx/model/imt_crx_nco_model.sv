@@ -112,7 +112,7 @@ class imt_crx_nco_model;
     gain_now[0] = cfg.freq_gain;
     gain_now[1] = cfg.slope_gain;
     gain_now[2] = cfg.fd_thresh;
-    freq_init = cfg.freq_init;
+    freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
     k = (w >> 6) - 2;
 
     // Loop update from interval k with the gains taken at word 64(k+1)
@@ -154,8 +154,8 @@ class imt_crx_nco_model;
       gain_now[0] = cfg.freq_gain;
       gain_now[1] = cfg.slope_gain;
       gain_now[2] = cfg.fd_thresh;
-      freq_init = cfg.freq_init;
-      freq = cfg.freq_init;
+      freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
+      freq = freq_init;
       base = 0;
       started = 1;
     end else if ((w & 63) == 0) boundary(w, cfg);

@@ -41,7 +41,9 @@ class imt_crx_pilot_model;
 
   // Tracker per pilot, index pilot mod RING
   int  quad_at[2][RING];
-  int  last_decided;
+  int  pair_before[2];
+  int  pair_after[2];
+  bit  restart_pending;
   int  decision_at[2][RING];
   bit [1:0] predicted_at[2][RING];
 
@@ -96,6 +98,7 @@ class imt_crx_pilot_model;
     confirm = 2;
     search_count = 0;
     search_pass = 0;
+    restart_pending = 0;
     restart();
     clear_checkers();
   endfunction
@@ -107,18 +110,18 @@ class imt_crx_pilot_model;
       delay[p] = 0;
       rot_status[p] = 0;
       poly_status[p] = 0;
+      pair_before[p] = 0;
+      pair_after[p] = 0;
       for (int r = 0; r < RING; r++) quad_at[p][r] = 0;
     end
     common = 0;
     skew = 0;
     swap = 0;
-    last_decided = -1;
   endfunction
 
-  // Quadrant of output p at pilot k; it holds after the last decided pilot
-  function int quadrant_at(int p, int k);
-    if (k > last_decided) return rot_status[p];
-    return quad_at[p][k&(RING-1)];
+  // acq_restart: acts at the end of the next release, which still uses the old values
+  function void request_restart();
+    restart_pending = 1;
   endfunction
 
   function void clear_checkers();
@@ -354,7 +357,6 @@ class imt_crx_pilot_model;
           rot_status[p] = out_rot[p];
           poly_status[p] = out_poly[p];
         end
-        last_decided = w + 1;
       end else begin
         ev_singular = 1;
         clear_checkers();
@@ -392,7 +394,6 @@ class imt_crx_pilot_model;
       rot_status[p] = quadrant;
       generator[p] = advance(generator[p], out_poly[p]);
     end
-    last_decided = w + 1;
   endfunction
 
   // Store word w+4 and release word w; state is acq_state in the release cycle
@@ -428,6 +429,22 @@ class imt_crx_pilot_model;
     ev_flags = line_flags[w&(RING-1)];
     lane_ok = ev_lane_ok;
     if (lane_ok) apply_lane_result();
+
+    // Quadrant pair for the next release
+    for (int p = 0; p < 2; p++)
+      if (locked || ev_sync_ok) begin
+        pair_before[p] = quad_at[p][w&(RING-1)];
+        pair_after[p] = quad_at[p][(w+1)&(RING-1)];
+      end
+    if (ev_sync_ok)
+      for (int p = 0; p < 2; p++) begin
+        pair_before[p] = out_rot[p];
+        pair_after[p] = out_rot[p];
+      end
+    if (restart_pending) begin
+      restart();
+      restart_pending = 0;
+    end
     return 1;
   endfunction
 
@@ -474,7 +491,7 @@ class imt_crx_pilot_model;
           raw_slot = prev;
           raw_lane = CRX_SYMS + j - delay[p];
         end
-        quadrant = quadrant_at(p, j < common ? w - 1 : w);
+        quadrant = j < common ? pair_before[p] : pair_after[p];
         turn(line_i[p][raw_slot][raw_lane], line_q[p][raw_slot][raw_lane], quadrant, value_i, value_q);
         if (out_p == 0) begin
           rel_word.xi[j] = value_i;

@@ -185,7 +185,7 @@ class imt_crx_regs_model;
         pending.los_thresh = data[15:0];
         pending.sat_limit = data[22:16];
       end
-      ADDR_FREQ_INIT: pending.freq_init = signed_field(data, 0, 24);
+      ADDR_FREQ_INIT: pending.freq_init = crx_sat(signed_field(data, 0, 24), CRX_NCO_LIMIT);
       ADDR_FREQ_LOOP: begin
         pending.freq_gain = data[3:0];
         pending.slope_gain = data[7:4];
