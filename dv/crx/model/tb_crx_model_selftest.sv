@@ -26,6 +26,9 @@ module tb_crx_model_selftest;
     real         sym_i[2][6];
     real         sym_q[2][6];
     real         phase;
+    int          skew;
+    real         late_i[4];
+    real         late_q[4];
 
     function new(real angle_value, real freq_value, real sigma_value, int seed);
       prbs_x = new(0, 7'h5b);
@@ -36,6 +39,11 @@ module tb_crx_model_selftest;
       rand_state = seed;
       symbol_count = 0;
       data_count = 0;
+      skew = 0;
+      for (int k = 0; k < 4; k++) begin
+        late_i[k] = 0.0;
+        late_q[k] = 0.0;
+      end
       phase = 0.0;
       for (int p = 0; p < 2; p++)
         for (int k = 0; k < 6; k++) begin
@@ -88,6 +96,16 @@ module tb_crx_model_selftest;
         sym_i[1][5] = level_i;
         sym_q[1][5] = level_q;
       end
+
+      // Delay polarization Y by whole symbols
+      for (int k = 3; k > 0; k--) begin
+        late_i[k] = late_i[k-1];
+        late_q[k] = late_q[k-1];
+      end
+      late_i[0] = sym_i[1][5];
+      late_q[0] = sym_q[1][5];
+      sym_i[1][5] = late_i[skew];
+      sym_q[1][5] = late_q[skew];
       symbol_count++;
     endfunction
 
@@ -211,6 +229,7 @@ module tb_crx_model_selftest;
     real    freq;
     real    sigma;
     int     seed;
+    bit [31:0] status;
 
     if (!$value$plusargs("words=%d", words)) words = 12000;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
@@ -233,6 +252,7 @@ module tb_crx_model_selftest;
              words, angle, freq / 2.0, sigma);
     model = new();
     source = new(angle, freq, sigma, seed);
+    if ($value$plusargs("skew=%d", source.skew)) $display("selftest: Y delayed by %0d symbols", source.skew);
     if (check_tables() != 0) begin
       $error("%0d constant table entries differ from the generated tables", check_tables());
       failures++;
@@ -311,8 +331,11 @@ module tb_crx_model_selftest;
       $error("lock losses or slips counted on a clean signal");
       failures++;
     end
-    if (model.read_register(CRX_REG_STATUS) != 32'h7) begin
-      $error("STATUS reads %h, locked without swap or skew expected", model.read_register(CRX_REG_STATUS));
+    status = 32'h7;
+    status[3] = $cos(angle) * $cos(angle) < 0.5;
+    status[5:4] = 2'(source.skew);
+    if (model.read_register(CRX_REG_STATUS) != status) begin
+      $error("STATUS reads %h, %h expected", model.read_register(CRX_REG_STATUS), status);
       failures++;
     end
     $display("selftest: lock word %0d, %0d words checked, %0d bit errors, %0d erased words",
