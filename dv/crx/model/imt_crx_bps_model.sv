@@ -1,8 +1,13 @@
 // Phase search model
 
 class imt_crx_bps_model;
+  localparam int DIST_OFFSET = 512;
+
   int  rot_c[CRX_BPS_PHASES];
   int  rot_s[CRX_BPS_PHASES];
+
+  // Squared distance of a rotated part to its nearest level, capped, index v + DIST_OFFSET
+  int  dist2[2*DIST_OFFSET];
 
   // Held word and the word sums of the last three words
   crx_sym_word_t held;
@@ -32,6 +37,8 @@ class imt_crx_bps_model;
       rot_c[b] = crx_round(128.0 * $cos(2.0 * 3.141592653589793 * (b - 16) / 128.0));
       rot_s[b] = crx_round(128.0 * $sin(2.0 * 3.141592653589793 * (b - 16) / 128.0));
     end
+    for (int v = -DIST_OFFSET; v < DIST_OFFSET; v++)
+      dist2[v+DIST_OFFSET] = (v - level16(v)) * (v - level16(v)) > 511 ? 511 : (v - level16(v)) * (v - level16(v));
     reset();
   endfunction
 
@@ -60,20 +67,21 @@ class imt_crx_bps_model;
 
   // Word sums of the 32 test phases over one polarization
   function void word_sums(const ref crx_sym_word_t word, input int p);
-    int r_i, r_q, v_i, v_q, t_i, t_q, m;
-    for (int b = 0; b < CRX_BPS_PHASES; b++) sums_new[p][b] = 0;
+    int r_i, r_q, x_i, x_q, m;
+    int sums[CRX_BPS_PHASES];
+    for (int b = 0; b < CRX_BPS_PHASES; b++) sums[b] = 0;
     for (int j = 0; j < CRX_SYMS; j++) begin
       r_i = crx_rnd_int(p == 0 ? word.xi[j] : word.yi[j], 2);
       r_q = crx_rnd_int(p == 0 ? word.xq[j] : word.yq[j], 2);
       for (int b = 0; b < CRX_BPS_PHASES; b++) begin
-        v_i = crx_rnd_int(r_i * rot_c[b] + r_q * rot_s[b], 6);
-        v_q = crx_rnd_int(r_q * rot_c[b] - r_i * rot_s[b], 6);
-        t_i = v_i - level16(v_i);
-        t_q = v_q - level16(v_q);
-        m = t_i * t_i + t_q * t_q;
-        sums_new[p][b] += m > 511 ? 511 : m;
+        x_i = r_i * rot_c[b] + r_q * rot_s[b];
+        x_q = r_q * rot_c[b] - r_i * rot_s[b];
+        m = dist2[((x_i + 32 - (x_i < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET]
+          + dist2[((x_q + 32 - (x_q < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET];
+        sums[b] += m > 511 ? 511 : m;
       end
     end
+    sums_new[p] = sums;
   endfunction
 
   // Decide, unwrap and flag one polarization of the held word

@@ -28,33 +28,40 @@ class imt_crx_fir_model;
 
   // Filter one extended word into 21 symbols per polarization
   function void process(const ref crx_ext_word_t ext, ref crx_sym_word_t out);
-    int acc_xi, acc_xq, acc_yi, acc_yq;
+    int acc_xi[CRX_SYMS];
+    int acc_xq[CRX_SYMS];
+    int acc_yi[CRX_SYMS];
+    int acc_yq[CRX_SYMS];
     int s;
-    int base_xx, base_xy, base_yx, base_yy;
-    base_xx = CRX_F_XX * CRX_TAPS;
-    base_xy = CRX_F_XY * CRX_TAPS;
-    base_yx = CRX_F_YX * CRX_TAPS;
-    base_yy = CRX_F_YY * CRX_TAPS;
+    int xx_i, xx_q, xy_i, xy_q, yx_i, yx_q, yy_i, yy_q;
     for (int j = 0; j < CRX_SYMS; j++) begin
-      acc_xi = 0;
-      acc_xq = 0;
-      acc_yi = 0;
-      acc_yq = 0;
-      for (int k = 0; k < CRX_TAPS; k++) begin
+      acc_xi[j] = 0;
+      acc_xq[j] = 0;
+      acc_yi[j] = 0;
+      acc_yq[j] = 0;
+    end
+    for (int k = 0; k < CRX_TAPS; k++) begin
+      xx_i = tap_i[CRX_F_XX*CRX_TAPS+k];
+      xx_q = tap_q[CRX_F_XX*CRX_TAPS+k];
+      xy_i = tap_i[CRX_F_XY*CRX_TAPS+k];
+      xy_q = tap_q[CRX_F_XY*CRX_TAPS+k];
+      yx_i = tap_i[CRX_F_YX*CRX_TAPS+k];
+      yx_q = tap_q[CRX_F_YX*CRX_TAPS+k];
+      yy_i = tap_i[CRX_F_YY*CRX_TAPS+k];
+      yy_q = tap_q[CRX_F_YY*CRX_TAPS+k];
+      for (int j = 0; j < CRX_SYMS; j++) begin
         s = 2 * j + 8 - k;
-        acc_xi += tap_i[base_xx+k] * ext.xi[s] - tap_q[base_xx+k] * ext.xq[s]
-                + tap_i[base_xy+k] * ext.yi[s] - tap_q[base_xy+k] * ext.yq[s];
-        acc_xq += tap_i[base_xx+k] * ext.xq[s] + tap_q[base_xx+k] * ext.xi[s]
-                + tap_i[base_xy+k] * ext.yq[s] + tap_q[base_xy+k] * ext.yi[s];
-        acc_yi += tap_i[base_yx+k] * ext.xi[s] - tap_q[base_yx+k] * ext.xq[s]
-                + tap_i[base_yy+k] * ext.yi[s] - tap_q[base_yy+k] * ext.yq[s];
-        acc_yq += tap_i[base_yx+k] * ext.xq[s] + tap_q[base_yx+k] * ext.xi[s]
-                + tap_i[base_yy+k] * ext.yq[s] + tap_q[base_yy+k] * ext.yi[s];
+        acc_xi[j] += xx_i * ext.xi[s] - xx_q * ext.xq[s] + xy_i * ext.yi[s] - xy_q * ext.yq[s];
+        acc_xq[j] += xx_i * ext.xq[s] + xx_q * ext.xi[s] + xy_i * ext.yq[s] + xy_q * ext.yi[s];
+        acc_yi[j] += yx_i * ext.xi[s] - yx_q * ext.xq[s] + yy_i * ext.yi[s] - yy_q * ext.yq[s];
+        acc_yq[j] += yx_i * ext.xq[s] + yx_q * ext.xi[s] + yy_i * ext.yq[s] + yy_q * ext.yi[s];
       end
-      out.xi[j] = scale(acc_xi);
-      out.xq[j] = scale(acc_xq);
-      out.yi[j] = scale(acc_yi);
-      out.yq[j] = scale(acc_yq);
+    end
+    for (int j = 0; j < CRX_SYMS; j++) begin
+      out.xi[j] = scale(acc_xi[j]);
+      out.xq[j] = scale(acc_xq[j]);
+      out.yi[j] = scale(acc_yi[j]);
+      out.yq[j] = scale(acc_yq[j]);
     end
     out.tag = ext.tag;
     out.flags = ext.flags;
