@@ -60,7 +60,7 @@ class imt_crx_adapt_model;
     end
     last_end = -1;
     copy.mu_cma = 10;
-    copy.mu_dd = 9;
+    copy.mu_dd = 11;
     copy.u_log2 = 3;
     copy.cma_radius = 13517;
     copy.freeze = 0;

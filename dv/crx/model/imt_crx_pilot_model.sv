@@ -278,8 +278,8 @@ class imt_crx_pilot_model;
       search_pass = pass[0] && pass[1] && (shift <= CRX_ALIGN_MAX || shift >= CRX_SYMS - CRX_ALIGN_MAX);
     end
 
-    // Report 32 releases later
-    if (search_count == CRX_LANE_WORDS + 31) begin
+    // Report 40 releases later
+    if (search_count == CRX_LANE_WORDS + 39) begin
       ev_lane_ok = search_pass;
       ev_lane_fail = !search_pass;
       search_count = 0;
