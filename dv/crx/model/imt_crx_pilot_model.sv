@@ -41,6 +41,9 @@ class imt_crx_pilot_model;
 
   // Tracker per pilot, index pilot mod RING
   int  quad_at[2][RING];
+  int  pair_before[2];
+  int  pair_after[2];
+  bit  restart_pending;
   int  decision_at[2][RING];
   bit [1:0] predicted_at[2][RING];
 
@@ -95,6 +98,7 @@ class imt_crx_pilot_model;
     confirm = 2;
     search_count = 0;
     search_pass = 0;
+    restart_pending = 0;
     restart();
     clear_checkers();
   endfunction
@@ -106,11 +110,18 @@ class imt_crx_pilot_model;
       delay[p] = 0;
       rot_status[p] = 0;
       poly_status[p] = 0;
+      pair_before[p] = 0;
+      pair_after[p] = 0;
       for (int r = 0; r < RING; r++) quad_at[p][r] = 0;
     end
     common = 0;
     skew = 0;
     swap = 0;
+  endfunction
+
+  // acq_restart: acts at the end of the next release, which still uses the old values
+  function void request_restart();
+    restart_pending = 1;
   endfunction
 
   function void clear_checkers();
@@ -220,7 +231,7 @@ class imt_crx_pilot_model;
   endfunction
 
   // Store one word of the phase search
-  function void store(const ref crx_sym_word_t in_word, bit outlier_x, bit outlier_y);
+  function void store(const ref crx_sym_word_t in_word, input bit outlier_x, input bit outlier_y);
     int slot;
     slot = words_in & (RING - 1);
     for (int j = 0; j < CRX_SYMS; j++) begin
@@ -267,8 +278,8 @@ class imt_crx_pilot_model;
       search_pass = pass[0] && pass[1] && (shift <= CRX_ALIGN_MAX || shift >= CRX_SYMS - CRX_ALIGN_MAX);
     end
 
-    // Report 32 releases later
-    if (search_count == CRX_LANE_WORDS + 31) begin
+    // Report 40 releases later
+    if (search_count == CRX_LANE_WORDS + 39) begin
       ev_lane_ok = search_pass;
       ev_lane_fail = !search_pass;
       search_count = 0;
@@ -386,7 +397,7 @@ class imt_crx_pilot_model;
   endfunction
 
   // Store word w+4 and release word w; state is acq_state in the release cycle
-  function bit push(const ref crx_sym_word_t in_word, bit outlier_x, bit outlier_y, int state,
+  function bit push(const ref crx_sym_word_t in_word, input bit outlier_x, input bit outlier_y, input int state,
                     const ref crx_cfg_t cfg);
     int w;
     bit locked;
@@ -418,6 +429,22 @@ class imt_crx_pilot_model;
     ev_flags = line_flags[w&(RING-1)];
     lane_ok = ev_lane_ok;
     if (lane_ok) apply_lane_result();
+
+    // Quadrant pair for the next release
+    for (int p = 0; p < 2; p++)
+      if (locked || ev_sync_ok) begin
+        pair_before[p] = quad_at[p][w&(RING-1)];
+        pair_after[p] = quad_at[p][(w+1)&(RING-1)];
+      end
+    if (ev_sync_ok)
+      for (int p = 0; p < 2; p++) begin
+        pair_before[p] = out_rot[p];
+        pair_after[p] = out_rot[p];
+      end
+    if (restart_pending) begin
+      restart();
+      restart_pending = 0;
+    end
     return 1;
   endfunction
 
@@ -464,7 +491,7 @@ class imt_crx_pilot_model;
           raw_slot = prev;
           raw_lane = CRX_SYMS + j - delay[p];
         end
-        quadrant = locked ? quad_at[p][(j < common ? w - 1 : w)&(RING-1)] : 0;
+        quadrant = j < common ? pair_before[p] : pair_after[p];
         turn(line_i[p][raw_slot][raw_lane], line_q[p][raw_slot][raw_lane], quadrant, value_i, value_q);
         if (out_p == 0) begin
           rel_word.xi[j] = value_i;
