@@ -1,7 +1,4 @@
 +incdir+rtl/include
-rtl/imt_crx_adapt_err.v
-rtl/imt_crx_adapt_grad.v
-rtl/imt_crx_adapt_bank.v
-rtl/imt_crx_adapt.v
+-f rtl/imt_crx_adapt.f
 dv/crx/checkers/imt_crx_adapt_checker.sv
 dv/crx/units/adapt/tb_crx_adapt.sv

@@ -3,6 +3,10 @@
 module tb_crx_model_selftest;
   import imt_crx_model_pkg::*;
 
+  `include "imt_crx_phase_tables.vh"
+  `include "imt_crx_adapt_cos.vh"
+  `include "imt_crx_recip.vh"
+
   localparam int PILOT_LANE = 7;
   localparam int AMP = 16;
   localparam int BIT_RING = 1 << 16;
@@ -22,6 +26,9 @@ module tb_crx_model_selftest;
     real         sym_i[2][6];
     real         sym_q[2][6];
     real         phase;
+    int          skew;
+    real         late_i[4];
+    real         late_q[4];
 
     function new(real angle_value, real freq_value, real sigma_value, int seed);
       prbs_x = new(0, 7'h5b);
@@ -32,6 +39,11 @@ module tb_crx_model_selftest;
       rand_state = seed;
       symbol_count = 0;
       data_count = 0;
+      skew = 0;
+      for (int k = 0; k < 4; k++) begin
+        late_i[k] = 0.0;
+        late_q[k] = 0.0;
+      end
       phase = 0.0;
       for (int p = 0; p < 2; p++)
         for (int k = 0; k < 6; k++) begin
@@ -84,6 +96,16 @@ module tb_crx_model_selftest;
         sym_i[1][5] = level_i;
         sym_q[1][5] = level_q;
       end
+
+      // Delay polarization Y by whole symbols
+      for (int k = 3; k > 0; k--) begin
+        late_i[k] = late_i[k-1];
+        late_q[k] = late_q[k-1];
+      end
+      late_i[0] = sym_i[1][5];
+      late_q[0] = sym_q[1][5];
+      sym_i[1][5] = late_i[skew];
+      sym_q[1][5] = late_q[skew];
       symbol_count++;
     endfunction
 
@@ -183,11 +205,31 @@ module tb_crx_model_selftest;
     return OFFSET_RANGE + 1;
   endfunction
 
+  // Compare the model's tables, built from the chapters' formulas, with the generated ones
+  function automatic int check_tables();
+    int errors;
+    errors = 0;
+    for (int k = 0; k <= 256; k++) begin
+      if (imt_crx_tables::sine[k] != int'(CRX_SIN_TABLE[12*k+:12])) errors++;
+      if (model.adapt_unit.cosine[k] != int'(CRX_ADAPT_COS[11*k+:11])) errors++;
+    end
+    for (int b = 0; b < CRX_BPS_PHASES; b++) begin
+      if (model.bps_unit.rot_c[b] != int'(CRX_BPS_COS_TABLE[8*b+:8])) errors++;
+      if (model.bps_unit.rot_s[b] != int'($signed(CRX_BPS_SIN_TABLE[8*b+:8]))) errors++;
+    end
+    for (int n = 0; n < 20; n++)
+      if (imt_crx_nco_model::atan_step(n) != int'(CRX_ATAN_TABLE[20*n+:20])) errors++;
+    for (int j = 0; j < 64; j++)
+      if (model.demap_unit.recip[j] != int'(CRX_DEM_RECIP_TABLE[CRX_DEM_RECIP_W*j+:CRX_DEM_RECIP_W])) errors++;
+    return errors;
+  endfunction
+
   initial begin
     real    angle;
     real    freq;
     real    sigma;
     int     seed;
+    bit [31:0] status;
 
     if (!$value$plusargs("words=%d", words)) words = 12000;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
@@ -196,6 +238,8 @@ module tb_crx_model_selftest;
     freq = 2.0e-4;
     sigma = 1.5;
     if ($value$plusargs("sigma=%f", sigma)) ;
+    if ($value$plusargs("freq=%f", freq)) ;
+    if ($value$plusargs("angle=%f", angle)) ;
     failures = 0;
     lock_word = -1;
     checked_words = 0;
@@ -208,12 +252,17 @@ module tb_crx_model_selftest;
              words, angle, freq / 2.0, sigma);
     model = new();
     source = new(angle, freq, sigma, seed);
+    if ($value$plusargs("skew=%d", source.skew)) $display("selftest: Y delayed by %0d symbols", source.skew);
+    if (check_tables() != 0) begin
+      $error("%0d constant table entries differ from the generated tables", check_tables());
+      failures++;
+    end else $display("selftest: constant tables agree with the generated ones");
     model.reset_registers();
     model.reset_datapath();
 
     // Raise BPS_LIMIT to three times the mean, because at the reset value of twice the
     // mean the metric's own spread flags about one word in a thousand in steady noise
-    model.write_register(12'h018, 32'd96);
+    model.write_register(CRX_REG_PHASE, 32'd96);
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
@@ -268,6 +317,25 @@ module tb_crx_model_selftest;
     end
     if (checked_words < (words - lock_bound) / 2) begin
       $error("only %0d words checked", checked_words);
+      failures++;
+    end
+    // Counters and status against what the test saw
+    model.write_register(CRX_REG_CNT_CTRL, 32'h1);
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT) != expected_word) begin
+      $error("WORDS_OUT reads %0d, %0d words were popped", model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT),
+             expected_word);
+      failures++;
+    end
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS) != 0 ||
+        model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS) != 0) begin
+      $error("lock losses or slips counted on a clean signal");
+      failures++;
+    end
+    status = 32'h7;
+    status[3] = $cos(angle) * $cos(angle) < 0.5;
+    status[5:4] = 2'(source.skew);
+    if (model.read_register(CRX_REG_STATUS) != status) begin
+      $error("STATUS reads %h, %h expected", model.read_register(CRX_REG_STATUS), status);
       failures++;
     end
     $display("selftest: lock word %0d, %0d words checked, %0d bit errors, %0d erased words",
