@@ -18,6 +18,7 @@ class imt_crx_test;
   int                 gap_max = 4;
   int                 twin_gap_percent = 20;
   bit                 expect_lock = 1;
+  bit                 expect_hold = 1;
   int                 status_every = 64;
   int                 latency_required = -1;
   int                 lock_lead = 6;
@@ -224,6 +225,14 @@ class imt_crx_test;
       failures++;
       $error("%s: no locked output word within %0d input words", name, acquire_limit);
     end
+    if (expect_lock && expect_hold && lock_word >= 0)
+      foreach (env.lock_fall_words[i])
+        if (env.lock_fall_words[i] > lock_word) begin
+          failures++;
+          $error("%s: lock lost at word %0d after the first locked word %0d, on a channel that should hold it", name,
+                 env.lock_fall_words[i], lock_word);
+          break;
+        end
     if (expect_lock && (env.sb.words_locked == 0 || env.sb.regions_checked == 0 || env.sb.ber_bits == 0)) begin
       failures++;
       $error("%s: the receiver never released aligned locked words, so the transmitted-symbol checks did not run",

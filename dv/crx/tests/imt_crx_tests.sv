@@ -262,6 +262,7 @@ class imt_crx_test_random extends imt_crx_test;
     gap_percent = scenario.gap_percent;
     gap_max = scenario.gap_max;
     expect_lock = 0;
+    expect_hold = 0;
     scenario.describe();
   endfunction
 
@@ -288,6 +289,7 @@ class imt_crx_test_resets extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1800;
+    expect_hold = 0;
     require_check("presetn_first_cycle_access");
     require_check("crx_rst_n_first_cycle_word");
   endfunction
@@ -442,6 +444,7 @@ class imt_crx_test_sample_slip extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
+    expect_hold = 0;
     require_check("lock_lost");
   endfunction
 
@@ -487,6 +490,7 @@ class imt_crx_test_cross extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1400;
+    expect_hold = 0;
   endfunction
 
   virtual function void after_lock(int next_word);
@@ -627,7 +631,7 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
       ber_test = new(name, vif, twin_vif);
       return ber_test;
     end
-    "static": begin
+    "static", "static_loop": begin
       static_test = new(name, vif, twin_vif);
       return static_test;
     end
