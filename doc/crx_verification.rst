@@ -332,8 +332,18 @@ and runs as ``tools/sim.sh crx_top_<name> SEED``. A test passes only on a
 that the test names has run: at least half the words compared with the
 model, a quiet-point lock check, the counters, and, where lock is expected,
 a first locked word within the acquisition limit, aligned locked words and
-judged regions. A test that expects lock runs a set span of words after its
-first locked output word, and places its events relative to it.
+judged regions, and on a channel whose events never drop lock, no lock loss
+after the first locked word. A test that expects lock runs a set span of
+words after its first locked output word, and places its events relative to
+it.
+
+Tests whose subject is not the frequency loop run on channels without
+frequency offset and hold the loop through FREQ_LOOP = 0xFFFF0045 written
+before word 0 (plusarg ``+freq_loop=ffff0045`` in their ``.args``). With the
+reset settings the receiver loses lock a few words after acquiring on such a
+channel (see Results), which would hide what these tests check. The loop
+itself is tested by crx_top_freq, crx_top_static_loop, crx_top_random_loop,
+the long runs and the system test, which use the reset settings.
 
 .. list-table::
    :header-rows: 1
@@ -368,8 +378,14 @@ first locked output word, and places its events relative to it.
    * - crx_top_gaps
      - Twin with 25% random gaps, a 50 degree step after lock
      - Every twin word equal to the gap-free word
+   * - crx_top_static_loop
+     - crx_top_static with every register at reset
+     - Lock holds
    * - crx_top_random
-     - A drawn scenario
+     - A drawn scenario without frequency offset, loop held
+     - Common checks; lock not required
+   * - crx_top_random_loop
+     - A drawn scenario with the reset settings
      - Common checks; lock not required
    * - crx_top_cross
      - Three crossings of a setting write, a forced slip and a loss of
@@ -405,16 +421,22 @@ first locked output word, and places its events relative to it.
    * - crx_top_long
      - 50,000 gap-free words after lock on the reference channel
      - Throughput; long run
+   * - crx_system
+     - FEC transmit, the channel (coded bits as the data symbols' bits, 20
+       dB, DGD 30 ps, 200 kHz), the receiver and FEC receive
+     - From the first clean block whose payload matches a sent one, 30
+       blocks clean, exact and consecutive
+   * - crx_system_long
+     - The same on the reference channel (random state, DGD 30 ps, 200 kHz,
+       200 MHz) at 15 dB
+     - 200 blocks; long run
 
 Results
 -------
 
-The results below were measured on the integrated receiver with the
-simulator, one core each, with the frequency loop held by FREQ_LOOP =
-0xFFFF0045 before word 0 (plusarg ``+freq_loop=ffff0045``), seed 1. With
-the loop running, every test that reaches lock differs from the model from
-the first locked word on, because the loop's first update differs between
-the design and the frequency chapter.
+Measured on the integrated receiver at the merge 0999624 with the
+simulator, seed 1, one run at a time on a shared two-core machine, with the
+``.args`` of each test. Words are input words compared with the model.
 
 .. list-table::
    :header-rows: 1
@@ -426,62 +448,111 @@ the design and the frequency chapter.
    * - crx_channel
      - pass
      - 3,370
-     - 0.8
+     - 0.5
    * - crx_top_clean
      - pass
-     - 5,239
-     - 11.5
+     - 5,247
+     - 8.4
    * - crx_top_static
      - pass
-     - 5,239
-     - 10.6
+     - 5,247
+     - 7.5
+   * - crx_top_static_loop
+     - fails: lock lost 9 words after the first locked word (4 pilot
+       disagreements) with the frequency loop running
+     - 5,257
+     - 9.5
    * - crx_top_adapt
-     - pass
-     - 6,439
-     - 13.4
+     - fails: lock lost 325 words after lock (7 disagreements) at 50 krad/s
+     - 6,447
+     - 11.1
+   * - crx_top_freq
+     - fails: lock lost 7 words after lock at 200 MHz
+     - 5,972
+     - 10.8
+   * - crx_top_slip
+     - pass: one confirmed slip, the twin with the pause equal word for word
+     - 5,247
+     - 14.5
+   * - crx_top_step
+     - pass (seeds 1 and 2; seeds 3 and 4 failed on the merge before the
+       phase search's outlier floor and were not rerun)
+     - 6,047
+     - 11.9
    * - crx_top_gaps
+     - pass: 5,247 words equal with 1,778 gaps in the twin's input
+     - 5,247
+     - 22.1
+   * - crx_top_random
+     - pass (seeds 1 to 3; seed 2 locked for 1,160 words with its events)
+     - 6,100
+     - 13.3
+   * - crx_top_random_loop
      - pass
-     - 5,239
-     - 15.9
-   * - crx_top_cross
-     - pass
-     - 5,240
-     - 11
-   * - crx_top_sample_slip
-     - pass
-     - 5,939
-     - 8.9
+     - 6,100
+     - 12.3
+   * - crx_top_resets
+     - fails: the input unit's a_in_latency assertion at crx_rst_n under
+       traffic, and WORDS_OUT (the model counts the 27 words dropped in
+       flight; fixed in the model's branch, not yet merged)
+     - 6,207
+     - 15.6
    * - crx_top_tap_load
      - pass
-     - 5,339
-     - 6.3
-   * - crx_top_slip
-     - fails: two confirmed slips for one 50 degree step, in the design
-       and the model alike
-     - 5,239
-     - 10.3
-   * - crx_top_step
-     - fails at seeds 1, 3 and 4: a quarter-turn step erases a whole word
-       (10 to 14 flags), in the design and the model alike; seed 2 passes
-     - 5,319
-     - 9.2
-   * - crx_top_resets
-     - fails: WORDS_OUT after crx_rst_n in mid-traffic, the model counts the
-       27 words dropped in flight
-     - 6,199
-     - 16
+     - 5,347
+     - 13.8
+   * - crx_top_pol_swap
+     - pass
+     - 5,947
+     - 12.2
+   * - crx_top_pol_cancel
+     - fails: lock at word 9,251, lost 26 words later
+     - 10,750
+     - 13.7
+   * - crx_top_sample_slip
+     - pass: lock lost 31 words after the slip, no rotated region (on the
+       merge before 0999624)
+     - 5,939
+     - 8.9
+   * - crx_top_cross
+     - pass (on the merge before 0999624)
+     - 5,839
+     - 19.7
    * - crx_top_ber
-     - fails: lock is lost at 14.5 dB (four disagreements)
+     - fails: lock lost at 14.5 dB (on the merge before 0999624)
      - 8,439
-     - 13
-   * - crx_top_freq, crx_top_pol_swap, crx_top_pol_cancel
-     - fail: no lock within 12,000 words (freq needs the loop, which this
-       run holds)
-     - 12,000
-     - 9 to 11
+     - 13.0
+   * - crx_top_long
+     - pass: lock at word 5,273 on the reference channel with the reset
+       settings, then 50,000 gap-free words, every word equal to the model,
+       lock held
+     - 55,272
+     - 51
+   * - crx_top_acquire
+     - fails: lock at word 6,403 within the 40,000-word target, lost 18
+       words later
+     - 8,402
+     - 22
+   * - crx_top_acquire_principal
+     - pass: lock at word 5,255 (on the merge before 0999624)
+     - 7,254
+     - 22
+   * - crx_top_los_return
+     - pass: relock 6,008 words after the signal returned at -500 MHz (on
+       the merge before 0999624)
+     - 16,007
+     - 17
+   * - crx_system
+     - pass: 30 blocks clean and exact from the first clean block
+     - 8,227
+     - about 110
 
-The simulator runs the receiver with the model at about 500 words per
-second. The long runs (acquire, acquire_principal, los_return, long) have
-not been run. The testbench builds in Verilator only once the model
-package does: the model's phase-search file passes an ``int`` actual to a
-``ref`` argument of another type, which Verilator refuses.
+In every run the latency was 30 cycles and every output word and register
+equalled the model, except the counters of crx_top_resets. The receiver with
+the model runs at 500 to 1,000 words per second in the simulator, and the
+system test with the FEC at about 75 words per second. The system test's
+long entry (200 blocks on the reference channel at 15 dB) has not been run.
+The testbench builds in Verilator only once the model package does: the
+model's phase-search file passes actuals of another type to ``ref``
+arguments, which Verilator refuses. With a stand-in for the design and the
+model's first version, the testbench itself built and ran in Verilator.
