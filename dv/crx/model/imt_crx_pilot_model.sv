@@ -346,7 +346,6 @@ class imt_crx_pilot_model;
     if (!both_before && out_locked[0] && out_locked[1]) begin
       if (out_poly[0] != out_poly[1]) begin
         ev_sync_ok = 1;
-        swap = out_poly[0] == 1;
         for (int p = 0; p < 2; p++) begin
           quad_at[p][w&(RING-1)] = out_rot[p];
           quad_at[p][(w+1)&(RING-1)] = out_rot[p];
@@ -436,6 +435,8 @@ class imt_crx_pilot_model;
         pair_before[p] = quad_at[p][w&(RING-1)];
         pair_after[p] = quad_at[p][(w+1)&(RING-1)];
       end
+    // A sync swaps the outputs from the next release on
+    if (ev_sync_ok) swap = out_poly[0] == 1;
     if (ev_sync_ok)
       for (int p = 0; p < 2; p++) begin
         pair_before[p] = out_rot[p];
