@@ -8,7 +8,6 @@ class imt_crx_acq_model;
   int       acq_count;
   bit [63:0] loss_window;
   crx_cfg_t copy;
-  bit       copy_fresh;
 
   // Decisions and events of the last release
   bit       restart;

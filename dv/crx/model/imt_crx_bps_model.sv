@@ -11,11 +11,9 @@ class imt_crx_bps_model;
 
   // Held word and the word sums of the last three words
   crx_sym_word_t held;
-  int  held_index;
   int  sums_prev[2][CRX_BPS_PHASES];
   int  sums_held[2][CRX_BPS_PHASES];
   int  sums_new[2][CRX_BPS_PHASES];
-  int  words_in;
 
   // Unwrap and running mean per polarization
   int  unwrapped[2];
@@ -48,8 +46,6 @@ class imt_crx_bps_model;
         sums_prev[p][b] = 0;
         sums_held[p][b] = 0;
       end
-    words_in = 0;
-    held_index = -1;
     for (int p = 0; p < 2; p++) begin
       unwrapped[p] = 0;
       mean[p] = 0;

@@ -6,7 +6,6 @@ class imt_crx_nco_model;
   // Oscillator
   int  freq;
   int  base;
-  bit  started;
 
   // Settings taken at the last two multiples of 64
   int  freq_init;
@@ -40,7 +39,6 @@ class imt_crx_nco_model;
   function void reset();
     freq = 0;
     base = 0;
-    started = 0;
     freq_init = 0;
     for (int n = 0; n < 3; n++) begin
       gain_now[n] = 0;
@@ -157,7 +155,6 @@ class imt_crx_nco_model;
       freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
       freq = freq_init;
       base = 0;
-      started = 1;
     end else if ((w & 63) == 0) boundary(w, cfg);
 
     for (int j = 0; j < CRX_SYMS; j++) begin
