@@ -67,7 +67,7 @@ class imt_crx_model;
   // presetn pulse
   function void reset_registers();
     regs_unit.reset();
-    if (words_pushed == 0) regs_unit.follow_pending();
+    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
   endfunction
 
   // APB write between the words already pushed and the next one
