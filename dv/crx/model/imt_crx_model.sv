@@ -1,7 +1,7 @@
 // Receiver model
 
 class imt_crx_model;
-  localparam int OUT_RING = 64;
+  localparam int OUT_RING = 256;
   localparam int RING = 8;
 
   imt_crx_in_model    in_unit;
