@@ -172,9 +172,9 @@ class imt_crx_adapt_model;
 
   // Error and scaled gradient of released word w
   //   state: acq_state in the release cycle; fir, bps: the word's equalizer and phase-search outputs
-  function void release_word(int w, int state, const ref crx_sym_word_t fir, const ref int grad_phase[CRX_GRAD_LANES],
-                             const ref crx_sym_word_t bps, input int u_x, input int u_y, const ref int fb_quad[2],
-                             const ref bit fb_dd[2], const ref int fb_lane[2], const ref bit [1:0] fb_pilot[2],
+  function void release_word(int w, int state, const ref crx_sym_word_t fir, input int grad_phase[CRX_GRAD_LANES],
+                             const ref crx_sym_word_t bps, input int u_x, input int u_y, input int fb_quad[2],
+                             input bit fb_dd[2], input int fb_lane[2], input bit [1:0] fb_pilot[2],
                              const ref crx_cfg_t cfg);
     int slot;
     int mu;

@@ -145,7 +145,7 @@ class imt_crx_nco_model;
 
   // Derotate one equalizer word and feed the detector
   function void process(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
-                        ref int grad_phase[CRX_GRAD_LANES]);
+                        output int grad_phase[CRX_GRAD_LANES]);
     int phase;
     int index;
     if (w == 0) begin
