@@ -27,6 +27,7 @@ module tb_crx_model_selftest;
     real         sym_q[2][6];
     real         phase;
     int          skew;
+    longint      step_symbol;
     real         late_i[4];
     real         late_q[4];
 
@@ -40,6 +41,7 @@ module tb_crx_model_selftest;
       symbol_count = 0;
       data_count = 0;
       skew = 0;
+      step_symbol = -1;
       for (int k = 0; k < 4; k++) begin
         late_i[k] = 0.0;
         late_q[k] = 0.0;
@@ -142,6 +144,9 @@ module tb_crx_model_selftest;
             end
           end
 
+          // Turn the carrier a quarter at the step's symbol instant
+          if (half == 0 && symbol_count - 3 == step_symbol) phase = phase + 1.5707963267948966;
+
           // Rotate the polarization, then offset the carrier
           c = $cos(angle);
           s = $sin(angle);
@@ -178,6 +183,7 @@ module tb_crx_model_selftest;
   bit [671:0]     word_y;
   longint         bit_errors;
   int             erased_words;
+  int             erased_flags;
 
   // Hard decisions of one output word's 160 lanes, bit 1 for a negative LLR
   function automatic bit [159:0] hard_bits(bit [799:0] value);
@@ -203,6 +209,18 @@ module tb_crx_model_selftest;
         return d;
     end
     return OFFSET_RANGE + 1;
+  endfunction
+
+  // Check the lanes of a partly erased word outside its erased flags
+  function automatic void check_unerased(bit [799:0] value, bit [7:0] flags, int unsigned word_index);
+    bit [159:0] diff;
+    if (offset > OFFSET_RANGE) return;
+    diff = hard_bits(value) ^ sent_bits(longint'(word_index) * CRX_DATA_SYMS + offset);
+    for (int g = 0; g < CRX_ERASE_GROUPS; g++)
+      if (!flags[g] && diff[CRX_ERASE_SPAN*g+:CRX_ERASE_SPAN] != 0) begin
+        $error("output word %0d carries wrong bits in unerased group %0d", word_index, g);
+        failures++;
+      end
   endfunction
 
   // Compare the model's tables, built from the chapters' formulas, with the generated ones
@@ -246,12 +264,15 @@ module tb_crx_model_selftest;
     offset = OFFSET_RANGE + 1;
     bit_errors = 0;
     erased_words = 0;
+    erased_flags = 0;
     expected_word = 0;
 
     $display("selftest: %0d words, rotation %0.2f rad, offset %0.1e cycles per sample, sigma %0.1f",
              words, angle, freq / 2.0, sigma);
     model = new();
     source = new(angle, freq, sigma, seed);
+    if ($value$plusargs("step=%d", source.step_symbol))
+      $display("selftest: quarter-turn carrier step at symbol %0d", source.step_symbol);
     if ($value$plusargs("skew=%d", source.skew)) $display("selftest: Y delayed by %0d symbols", source.skew);
     if (check_tables() != 0) begin
       $error("%0d constant table entries differ from the generated tables", check_tables());
@@ -281,7 +302,11 @@ module tb_crx_model_selftest;
 
         // Check every word released well after lock
         if (lock_word >= 0 && int'(out_word) > lock_word + 8) begin
-          if (erase != 0) begin
+          if (erase != 0 && source.step_symbol >= 0) begin
+            erased_words++;
+            erased_flags += $countones(erase);
+            check_unerased(llr, erase, out_word);
+          end else if (erase != 0) begin
             erased_words++;
             if (erased_words <= 5) $error("output word %0d erased (flags %b) while locked", out_word, erase);
             failures++;
@@ -327,9 +352,18 @@ module tb_crx_model_selftest;
       failures++;
     end
     if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS) != 0 ||
-        model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS) != 0) begin
-      $error("lock losses or slips counted on a clean signal");
+        model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS) != (source.step_symbol >= 0 ? 1 : 0)) begin
+      $error("%0d lock losses and %0d slips counted, none and %0d expected",
+             model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS),
+             model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS), source.step_symbol >= 0 ? 1 : 0);
       failures++;
+    end
+    if (source.step_symbol >= 0) begin
+      $display("selftest: the step erased %0d flags in %0d words", erased_flags, erased_words);
+      if (erased_flags > 9) begin
+        $error("the step erased %0d flags, at most 9 (180 lanes) expected", erased_flags);
+        failures++;
+      end
     end
     status = 32'h7;
     status[3] = $cos(angle) * $cos(angle) < 0.5;
