@@ -146,6 +146,10 @@ class imt_crx_model;
     llr = out_llr[out_head];
     erase = out_erase[out_head];
     word = out_index[out_head];
+
+    // Output words count when they leave the port, so words dropped by a datapath reset never count
+    regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
+    if (erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
     out_head = (out_head + 1) % OUT_RING;
     out_count--;
   endfunction
@@ -233,7 +237,5 @@ class imt_crx_model;
     out_erase[index] = demap_unit.erase;
     out_index[index] = w;
     out_count++;
-    regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
-    if (demap_unit.erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
   endfunction
 endclass
