@@ -33,6 +33,14 @@ class imt_crx_model;
 
   int                 words_pushed;
 
+  // Counter increments and newly set interrupt bits of each push, kept so that a datapath
+  // reset can take back the effects the hardware never reached; index word mod EFFECT_RING
+  localparam int EFFECT_RING = 64;
+  int                 in_count_delta[EFFECT_RING][2];
+  bit [4:0]           in_irq_new[EFFECT_RING];
+  int                 rel_count_delta[EFFECT_RING][3];
+  bit [4:0]           rel_irq_new[EFFECT_RING];
+
   function new();
     in_unit = new();
     fir_unit = new();
@@ -168,12 +176,7 @@ class imt_crx_model;
 
     // Input unit and equalizer
     in_unit.process(x, y, regs_unit.committed, ext_word);
-    regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, ext_word.sat_count);
-    if (ext_word.flags[CRX_WFLAG_LOS]) begin
-      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOS] = 1;
-    end
-    if (ext_word.flags[CRX_WFLAG_SAT]) regs_unit.irq_status[imt_crx_regs_model::IRQ_SAT] = 1;
+    input_events(n);
     adapt_unit.store_samples(n, ext_word);
     slot = n & (RING - 1);
     fir_unit.process(ext_word, fir_ring[slot]);
@@ -197,6 +200,60 @@ class imt_crx_model;
     words_pushed++;
   endfunction
 
+  // Counters and interrupt bits of the input unit's word flags
+  function void input_events(int n);
+    int slot;
+    bit [4:0] before_irq;
+    slot = n % EFFECT_RING;
+    before_irq = regs_unit.irq_status;
+    in_count_delta[slot][0] = ext_word.sat_count;
+    in_count_delta[slot][1] = ext_word.flags[CRX_WFLAG_LOS] ? 1 : 0;
+    regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, in_count_delta[slot][0]);
+    regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, in_count_delta[slot][1]);
+    if (ext_word.flags[CRX_WFLAG_LOS]) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOS] = 1;
+    if (ext_word.flags[CRX_WFLAG_SAT]) regs_unit.irq_status[imt_crx_regs_model::IRQ_SAT] = 1;
+    in_irq_new[slot] = regs_unit.irq_status & ~before_irq;
+    rel_count_delta[slot] = '{0, 0, 0};
+    rel_irq_new[slot] = 0;
+  endfunction
+
+  // Counters and interrupt bits of the pilot unit's and acquisition's events, kept with the push
+  function void release_events();
+    int slot;
+    bit [4:0] before_irq;
+    slot = words_pushed % EFFECT_RING;
+    before_irq = regs_unit.irq_status;
+    rel_count_delta[slot][0] = pilot_unit.ev_slip ? 1 : 0;
+    rel_count_delta[slot][1] = pilot_unit.ev_disagree ? 1 : 0;
+    rel_count_delta[slot][2] = acq_unit.lock_loss ? 1 : 0;
+    regs_unit.count(imt_crx_regs_model::CNT_SLIPS, rel_count_delta[slot][0]);
+    regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, rel_count_delta[slot][1]);
+    regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, rel_count_delta[slot][2]);
+    if (pilot_unit.ev_slip) regs_unit.irq_status[imt_crx_regs_model::IRQ_SLIP] = 1;
+    if (acq_unit.lock_gain) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_GAIN] = 1;
+    if (acq_unit.lock_loss) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_LOSS] = 1;
+    rel_irq_new[slot] = regs_unit.irq_status & ~before_irq;
+  endfunction
+
+  // Before reset_datapath: the last input_words pushed words never reached the input unit's
+  // output, and the releases of the last releases pushes never happened
+  function void cancel_in_flight(int input_words, int releases);
+    int slot;
+    for (int k = 1; k <= releases && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, -rel_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, -rel_count_delta[slot][1]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, -rel_count_delta[slot][2]);
+      regs_unit.irq_status &= ~rel_irq_new[slot];
+    end
+    for (int k = 1; k <= input_words && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, -in_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, -in_count_delta[slot][1]);
+      regs_unit.irq_status &= ~in_irq_new[slot];
+    end
+  endfunction
+
   // Release of word w by the pilot unit and everything that hangs on it
   function void release_word(int w);
     int slot;
@@ -217,17 +274,7 @@ class imt_crx_model;
     if (acq_unit.freq_reload) nco_unit.reload(w);
     if (acq_unit.restart) pilot_unit.request_restart();
 
-    // Events
-    if (pilot_unit.ev_slip) begin
-      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_SLIP] = 1;
-    end
-    if (pilot_unit.ev_disagree) regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, 1);
-    if (acq_unit.lock_gain) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_GAIN] = 1;
-    if (acq_unit.lock_loss) begin
-      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_LOSS] = 1;
-    end
+    release_events();
 
     // Demapper and output
     demap_unit.process(pilot_unit.rel_word, pilot_unit.rel_lane, pilot_unit.rel_erase, regs_unit.committed);

@@ -270,8 +270,10 @@ class imt_crx_regs_model;
     return data;
   endfunction
 
+  // Add to a counter; a negative amount takes back events the hardware never saw
   function void count(int n, int amount);
     counter[n] += amount;
+    if (counter[n] < 0) counter[n] = 0;
   endfunction
 
   function bit irq();
