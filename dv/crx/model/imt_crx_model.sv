@@ -32,14 +32,17 @@ class imt_crx_model;
   int                 out_count;
 
   int                 words_pushed;
+  bit                 output_counting;
 
   // Counter increments and newly set interrupt bits of each push, kept so that a datapath
   // reset can take back the effects the hardware never reached; index word mod EFFECT_RING
   localparam int EFFECT_RING = 64;
   int                 in_count_delta[EFFECT_RING][2];
   bit [4:0]           in_irq_new[EFFECT_RING];
+  bit [4:0]           in_irq_set[EFFECT_RING];
   int                 rel_count_delta[EFFECT_RING][3];
   bit [4:0]           rel_irq_new[EFFECT_RING];
+  bit [4:0]           rel_irq_set[EFFECT_RING];
 
   function new();
     in_unit = new();
@@ -51,6 +54,7 @@ class imt_crx_model;
     adapt_unit = new();
     demap_unit = new();
     regs_unit = new();
+    output_counting = 1;
     reset_registers();
     reset_datapath();
   endfunction
@@ -70,6 +74,11 @@ class imt_crx_model;
     out_head = 0;
     out_count = 0;
     words_pushed = 0;
+  endfunction
+
+  // Output words popped while the register domain is in reset are not counted
+  function void count_outputs(bit enable);
+    output_counting = enable;
   endfunction
 
   // presetn pulse
@@ -156,8 +165,10 @@ class imt_crx_model;
     word = out_index[out_head];
 
     // Output words count when they leave the port, so words dropped by a datapath reset never count
-    regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
-    if (erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
+    if (output_counting) begin
+      regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
+      if (erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
+    end
     out_head = (out_head + 1) % OUT_RING;
     out_count--;
   endfunction
@@ -210,11 +221,14 @@ class imt_crx_model;
     in_count_delta[slot][1] = ext_word.flags[CRX_WFLAG_LOS] ? 1 : 0;
     regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, in_count_delta[slot][0]);
     regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, in_count_delta[slot][1]);
-    if (ext_word.flags[CRX_WFLAG_LOS]) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOS] = 1;
-    if (ext_word.flags[CRX_WFLAG_SAT]) regs_unit.irq_status[imt_crx_regs_model::IRQ_SAT] = 1;
+    in_irq_set[slot] = 0;
+    in_irq_set[slot][imt_crx_regs_model::IRQ_LOS] = ext_word.flags[CRX_WFLAG_LOS];
+    in_irq_set[slot][imt_crx_regs_model::IRQ_SAT] = ext_word.flags[CRX_WFLAG_SAT];
+    regs_unit.irq_status |= in_irq_set[slot];
     in_irq_new[slot] = regs_unit.irq_status & ~before_irq;
     rel_count_delta[slot] = '{0, 0, 0};
     rel_irq_new[slot] = 0;
+    rel_irq_set[slot] = 0;
   endfunction
 
   // Counters and interrupt bits of the pilot unit's and acquisition's events, kept with the push
@@ -229,9 +243,11 @@ class imt_crx_model;
     regs_unit.count(imt_crx_regs_model::CNT_SLIPS, rel_count_delta[slot][0]);
     regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, rel_count_delta[slot][1]);
     regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, rel_count_delta[slot][2]);
-    if (pilot_unit.ev_slip) regs_unit.irq_status[imt_crx_regs_model::IRQ_SLIP] = 1;
-    if (acq_unit.lock_gain) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_GAIN] = 1;
-    if (acq_unit.lock_loss) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_LOSS] = 1;
+    rel_irq_set[slot] = 0;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_SLIP] = pilot_unit.ev_slip;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_LOCK_GAIN] = acq_unit.lock_gain;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_LOCK_LOSS] = acq_unit.lock_loss;
+    regs_unit.irq_status |= rel_irq_set[slot];
     rel_irq_new[slot] = regs_unit.irq_status & ~before_irq;
   endfunction
 
@@ -251,6 +267,25 @@ class imt_crx_model;
       regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, -in_count_delta[slot][0]);
       regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, -in_count_delta[slot][1]);
       regs_unit.irq_status &= ~in_irq_new[slot];
+    end
+  endfunction
+
+  // After reset_registers: the last input_words pushed words reach the input unit's output,
+  // and the releases of the last releases pushes happen, after the register reset has ended
+  function void replay_in_flight(int input_words, int releases);
+    int slot;
+    for (int k = 1; k <= releases && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, rel_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, rel_count_delta[slot][1]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, rel_count_delta[slot][2]);
+      regs_unit.irq_status |= rel_irq_set[slot];
+    end
+    for (int k = 1; k <= input_words && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, in_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, in_count_delta[slot][1]);
+      regs_unit.irq_status |= in_irq_set[slot];
     end
   endfunction
 
