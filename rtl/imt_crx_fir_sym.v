@@ -2,14 +2,11 @@
 
 module imt_crx_fir_sym (
     input  wire         clk,
-    input  wire         fir_valid_f1,
-    input  wire         fir_valid_f2,
-    input  wire         fir_valid_f3,
     input  wire         fir_valid_f4,
-    input  wire [143:0] sym_x_f1,
-    input  wire [143:0] sym_y_f1,
-    input  wire [215:0] sym_taps_x_f1,
-    input  wire [215:0] sym_taps_y_f1,
+    input  wire [224:0] sym_x_f1,
+    input  wire [224:0] sym_y_f1,
+    input  wire [341:0] sym_taps_x_f1,
+    input  wire [341:0] sym_taps_y_f1,
     output reg  [ 19:0] sym_out
 );
 
@@ -19,11 +16,14 @@ module imt_crx_fir_sym (
   localparam integer ADC_W = CRX_ADC_W;
   localparam integer SAMPLE_W = CRX_SAMPLE_W;
   localparam integer TAP_W = CRX_TAP_W;
-  localparam integer CTAP_W = CRX_CTAP_W;
   localparam integer PRODUCTS = CRX_FIR_PRODUCTS;
   localparam integer GROUP = CRX_FIR_GROUP;
   localparam integer GROUPS = CRX_FIR_GROUPS;
-  localparam integer PROD_W = CRX_FIR_PROD_W;
+  localparam integer REAL_W = CRX_FIR_REAL_W;
+  localparam integer PAIR_W = CRX_FIR_PAIR_W;
+  localparam integer TAP_PAIR_W = CRX_FIR_TAP_PAIR_W;
+  localparam integer OPER_W = CRX_FIR_OPER_W;
+  localparam integer TAP_OPER_W = CRX_FIR_TAP_OPER_W;
   localparam integer GROUP_W = CRX_FIR_GROUP_W;
   localparam integer SUM_W = CRX_FIR_SUM_W;
   localparam integer SCALED_W = CRX_FIR_SCALED_W;
@@ -33,63 +33,84 @@ module imt_crx_fir_sym (
   localparam signed [SCALED_W-1:0] SYM_NEG_MAX = SYM_MIN[SCALED_W-1:0];
   localparam signed [SUM_W-1:0] ROUND_BELOW_HALF = (1 << (CRX_FIR_SHIFT - 1)) - 1;
 
-  integer                              product;
-  integer                              group;
+  integer                                product;
+  integer                                group;
+  integer                                member;
+  integer                                index;
 
-  // Multiply each tap with its sample
-  reg        [2*CRX_TAPS*SAMPLE_W-1:0] samples_f1;
-  reg        [  2*CRX_TAPS*CTAP_W-1:0] taps_f1;
-  reg signed [              ADC_W-1:0] sample_i;
-  reg signed [              ADC_W-1:0] sample_q;
-  reg signed [              TAP_W-1:0] tap_i;
-  reg signed [              TAP_W-1:0] tap_q;
-  reg signed [             PROD_W-1:0] prod_re;
-  reg signed [             PROD_W-1:0] prod_im;
-  reg        [    PRODUCTS*PROD_W-1:0] prod_re_f2_d;
-  reg        [    PRODUCTS*PROD_W-1:0] prod_im_f2_d;
+  // Multiply in three real products, one register each
+  // With sample a + ib and tap c + id: k1 = c(a + b), k2 = a(d - c), k3 = b(c + d),
+  // so the real part is k1 - k3 and the imaginary part k1 + k2.
+  reg        [    2*CRX_TAPS*OPER_W-1:0] samples_f1;
+  reg        [2*CRX_TAPS*TAP_OPER_W-1:0] taps_f1;
+  reg signed [                ADC_W-1:0] sample_a;
+  reg signed [                ADC_W-1:0] sample_b;
+  reg signed [               PAIR_W-1:0] sample_ab;
+  reg signed [                TAP_W-1:0] tap_c;
+  reg signed [           TAP_PAIR_W-1:0] tap_dc;
+  reg signed [           TAP_PAIR_W-1:0] tap_cd;
+  reg signed [               REAL_W-1:0] prod_k1;
+  reg signed [               REAL_W-1:0] prod_k2;
+  reg signed [               REAL_W-1:0] prod_k3;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k1_f2_d;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k2_f2_d;
+  reg        [      PRODUCTS*REAL_W-1:0] prod_k3_f2_d;
 
   always @(*) begin
     samples_f1 = {sym_y_f1, sym_x_f1};
     taps_f1 = {sym_taps_y_f1, sym_taps_x_f1};
     for (product = 0; product < PRODUCTS; product = product + 1) begin
-      sample_i = samples_f1[product*SAMPLE_W+:ADC_W];
-      sample_q = samples_f1[product*SAMPLE_W+ADC_W+:ADC_W];
-      tap_i = taps_f1[product*CTAP_W+:TAP_W];
-      tap_q = taps_f1[product*CTAP_W+TAP_W+:TAP_W];
-      prod_re = tap_i * sample_i - tap_q * sample_q;
-      prod_im = tap_i * sample_q + tap_q * sample_i;
-      prod_re_f2_d[product*PROD_W+:PROD_W] = prod_re;
-      prod_im_f2_d[product*PROD_W+:PROD_W] = prod_im;
+      sample_a = samples_f1[product*OPER_W+:ADC_W];
+      sample_b = samples_f1[product*OPER_W+ADC_W+:ADC_W];
+      sample_ab = samples_f1[product*OPER_W+SAMPLE_W+:PAIR_W];
+      tap_c = taps_f1[product*TAP_OPER_W+:TAP_W];
+      tap_dc = taps_f1[product*TAP_OPER_W+TAP_W+:TAP_PAIR_W];
+      tap_cd = taps_f1[product*TAP_OPER_W+TAP_W+TAP_PAIR_W+:TAP_PAIR_W];
+      prod_k1 = tap_c * sample_ab;
+      prod_k2 = sample_a * tap_dc;
+      prod_k3 = sample_b * tap_cd;
+      prod_k1_f2_d[product*REAL_W+:REAL_W] = prod_k1;
+      prod_k2_f2_d[product*REAL_W+:REAL_W] = prod_k2;
+      prod_k3_f2_d[product*REAL_W+:REAL_W] = prod_k3;
     end
   end
 
-  reg [PRODUCTS*PROD_W-1:0] sym_re_f2;
-  reg [PRODUCTS*PROD_W-1:0] sym_im_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k1_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k2_f2;
+  reg [PRODUCTS*REAL_W-1:0] sym_k3_f2;
 
+  // Load every cycle, since the input stage holds each word until the next one
   always @(posedge clk) begin
-    if (fir_valid_f1) begin
-      sym_re_f2 <= prod_re_f2_d;
-      sym_im_f2 <= prod_im_f2_d;
-    end
+    sym_k1_f2 <= prod_k1_f2_d;
+    sym_k2_f2 <= prod_k2_f2_d;
+    sym_k3_f2 <= prod_k3_f2_d;
   end
 
-  // Add products in groups of three
+  // Add three complex products in each group
+  // The partial sums may wrap in GROUP_W bits, but every group total fits.
   reg [GROUPS*GROUP_W-1:0] group_re_f3_d;
   reg [GROUPS*GROUP_W-1:0] group_im_f3_d;
+  reg [       GROUP_W-1:0] group_re;
+  reg [       GROUP_W-1:0] group_im;
 
   function [GROUP_W-1:0] widen_product;
-    input [PROD_W-1:0] value;
-    widen_product = {{(GROUP_W - PROD_W) {value[PROD_W-1]}}, value};
+    input [REAL_W-1:0] value;
+    widen_product = {{(GROUP_W - REAL_W) {value[REAL_W-1]}}, value};
   endfunction
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
-      group_re_f3_d[group*GROUP_W+:GROUP_W] = widen_product(sym_re_f2[(GROUP*group)*PROD_W+:PROD_W])
-          + widen_product(sym_re_f2[(GROUP*group+1)*PROD_W+:PROD_W]) +
-          widen_product(sym_re_f2[(GROUP*group+2)*PROD_W+:PROD_W]);
-      group_im_f3_d[group*GROUP_W+:GROUP_W] = widen_product(sym_im_f2[(GROUP*group)*PROD_W+:PROD_W])
-          + widen_product(sym_im_f2[(GROUP*group+1)*PROD_W+:PROD_W]) +
-          widen_product(sym_im_f2[(GROUP*group+2)*PROD_W+:PROD_W]);
+      group_re = {GROUP_W{1'b0}};
+      group_im = {GROUP_W{1'b0}};
+      for (member = 0; member < GROUP; member = member + 1) begin
+        index = GROUP * group + member;
+        group_re = group_re + widen_product(sym_k1_f2[index*REAL_W+:REAL_W]) -
+            widen_product(sym_k3_f2[index*REAL_W+:REAL_W]);
+        group_im = group_im + widen_product(sym_k1_f2[index*REAL_W+:REAL_W]) +
+            widen_product(sym_k2_f2[index*REAL_W+:REAL_W]);
+      end
+      group_re_f3_d[group*GROUP_W+:GROUP_W] = group_re;
+      group_im_f3_d[group*GROUP_W+:GROUP_W] = group_im;
     end
   end
 
@@ -97,10 +118,8 @@ module imt_crx_fir_sym (
   reg [GROUPS*GROUP_W-1:0] sym_im_f3;
 
   always @(posedge clk) begin
-    if (fir_valid_f2) begin
-      sym_re_f3 <= group_re_f3_d;
-      sym_im_f3 <= group_im_f3_d;
-    end
+    sym_re_f3 <= group_re_f3_d;
+    sym_im_f3 <= group_im_f3_d;
   end
 
   // Add the six groups
@@ -132,10 +151,8 @@ module imt_crx_fir_sym (
   reg signed [SUM_W-1:0] sym_im_f4;
 
   always @(posedge clk) begin
-    if (fir_valid_f3) begin
-      sym_re_f4 <= sum_re_f4_d;
-      sym_im_f4 <= sum_im_f4_d;
-    end
+    sym_re_f4 <= sum_re_f4_d;
+    sym_im_f4 <= sum_im_f4_d;
   end
 
   // Round half away from zero and saturate
