@@ -2,6 +2,7 @@
 
 class imt_crx_bps_model;
   localparam int DIST_OFFSET = 512;
+  localparam int OUTLIER_FLOOR = 1536;
 
   int  rot_c[CRX_BPS_PHASES];
   int  rot_s[CRX_BPS_PHASES];
@@ -87,6 +88,7 @@ class imt_crx_bps_model;
     int total;
     int step;
     int clipped;
+    longint bound;
     best = 0;
     best_sum = sums_prev[p][0] + sums_held[p][0] + sums_new[p][0];
     for (int b = 1; b < CRX_BPS_PHASES; b++) begin
@@ -110,8 +112,9 @@ class imt_crx_bps_model;
       mean_prev[p] = mean[p];
       mean[p] = mean[p] - (mean[p] >> 4) + metric;
     end else begin
-      outlier = longint'(512) * metric > longint'(limit) * mean_prev[p];
-      clipped = outlier ? int'((longint'(limit) * mean_prev[p]) >> 9) : metric;
+      bound = longint'(limit) * mean_prev[p] + 512 * OUTLIER_FLOOR;
+      outlier = longint'(512) * metric > bound;
+      clipped = outlier ? int'(bound >> 9) : metric;
       mean_prev[p] = mean[p];
       mean[p] = mean[p] - (mean[p] >> 4) + clipped;
     end
