@@ -172,6 +172,7 @@ module tb_crx_model_selftest;
   int             failures;
   int             words;
   int             lock_bound;
+  int             settle;
   int             lock_word;
   int             checked_words;
   int             offset;
@@ -252,6 +253,7 @@ module tb_crx_model_selftest;
     if (!$value$plusargs("words=%d", words)) words = 12000;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("settle=%d", settle)) settle = 8;
     angle = 0.2;
     freq = 2.0e-4;
     sigma = 1.5;
@@ -300,8 +302,8 @@ module tb_crx_model_selftest;
         end
         expected_word = out_word + 1;
 
-        // Check every word released well after lock
-        if (lock_word >= 0 && int'(out_word) > lock_word + 8) begin
+        // Check every word released once the decision-directed taps have settled after lock
+        if (lock_word >= 0 && int'(out_word) > lock_word + settle) begin
           if (erase != 0 && source.step_symbol >= 0) begin
             erased_words++;
             erased_flags += $countones(erase);
