@@ -283,9 +283,6 @@ module tb_crx_model_selftest;
     model.reset_registers();
     model.reset_datapath();
 
-    // Raise BPS_LIMIT to three times the mean, because at the reset value of twice the
-    // mean the metric's own spread flags about one word in a thousand in steady noise
-    model.write_register(CRX_REG_PHASE, 32'd96);
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
