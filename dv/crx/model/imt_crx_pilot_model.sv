@@ -400,7 +400,6 @@ class imt_crx_pilot_model;
                     const ref crx_cfg_t cfg);
     int w;
     bit locked;
-    bit lane_ok;
     store(in_word, outlier_x, outlier_y);
     if (words_in <= CRX_PILOT_DELAY) return 0;
     w = words_in - 1 - CRX_PILOT_DELAY;
@@ -420,28 +419,21 @@ class imt_crx_pilot_model;
     if (state == CRX_ST_LANE) lane_search(w + CRX_PILOT_DELAY);
     else search_count = 0;
     if (state == CRX_ST_SYNC) sync_step(w);
-    else clear_checkers_keep_generator();
+    else clear_checker_runs();
     if (locked) track_step(w);
 
     build_word(w, locked);
     build_feedback(w, locked);
     ev_flags = line_flags[w&(RING-1)];
-    lane_ok = ev_lane_ok;
-    if (lane_ok) apply_lane_result();
+    if (ev_lane_ok) apply_lane_result();
 
-    // Quadrant pair for the next release
-    for (int p = 0; p < 2; p++)
-      if (locked || ev_sync_ok) begin
+    // Move the quadrant pair, and take a sync's swap, for the next release
+    if (locked || ev_sync_ok)
+      for (int p = 0; p < 2; p++) begin
         pair_before[p] = quad_at[p][w&(RING-1)];
         pair_after[p] = quad_at[p][(w+1)&(RING-1)];
       end
-    // A sync swaps the outputs from the next release on
     if (ev_sync_ok) swap = out_poly[0] == 1;
-    if (ev_sync_ok)
-      for (int p = 0; p < 2; p++) begin
-        pair_before[p] = out_rot[p];
-        pair_after[p] = out_rot[p];
-      end
     if (restart_pending) begin
       restart();
       restart_pending = 0;
@@ -450,7 +442,7 @@ class imt_crx_pilot_model;
   endfunction
 
   // Checkers and run counts clear outside SYNC; a locked generator keeps tracking
-  function void clear_checkers_keep_generator();
+  function void clear_checker_runs();
     for (int p = 0; p < 2; p++)
       for (int h = 0; h < 8; h++) begin
         check_reg[p][h] = 0;
