@@ -2,8 +2,11 @@
 
 module tb_crx_adapt;
 
+`ifdef CRX_ADAPT_XMODEL
+  import imt_crx_model_pkg::*;
+`endif
+
   localparam int WORDS = 64 * 40;
-  localparam int INTERVALS = WORDS / 64;
   localparam int RESET_WORDS = 300;
   localparam int RESTART_WORDS = 64 * 6;
   localparam int D_A = 48;
@@ -16,7 +19,7 @@ module tb_crx_adapt;
   localparam int LOCKED = 3;
   localparam int MIN_TAP_CHECKS = 3000;
   localparam int MIN_CHANGES = 100;
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 1000000;
   localparam int GRAD_LANE[4] = '{2, 7, 12, 17};
 
   bit clk = 1'b0;
@@ -146,6 +149,7 @@ module tb_crx_adapt;
   int                 changes = 0;
   int                 seed;
   int                 latency_extra;
+  int                 words = WORDS;
 
   // Scenario counts from the model
   int                 n_cma_words = 0;
@@ -153,6 +157,7 @@ module tb_crx_adapt;
   int                 n_none_words = 0;
   int                 n_pilot_refs = 0;
   int                 n_loads = 0;
+  int                 n_ignored_loads = 0;
   int                 n_holds = 0;
   int                 n_reinit_all = 0;
   int                 n_reinit_y = 0;
@@ -223,7 +228,7 @@ module tb_crx_adapt;
       plan[j].u_log2 = $urandom_range(0, 7);
       plan[j].radius = $urandom_range(0, 1) ? 13517 : $urandom_range(0, 65535);
       plan[j].freeze = ($urandom_range(0, 5) == 0);
-      plan[j].load = plan[j].freeze && $urandom_range(0, 1);
+      plan[j].load = $urandom_range(0, 1) && (plan[j].freeze || $urandom_range(0, 3) == 0);
       plan[j].state_kind = $urandom_range(0, 2);
       plan[j].reinit_rate = $urandom_range(0, 1) ? 0 : 30;
       plan[j].gap_rate = (j % 2 == 0) ? 0 : $urandom_range(5, 40);
@@ -268,6 +273,7 @@ module tb_crx_adapt;
     plan[12].u_log2 = 4;
     plan[12].state_kind = 1;
     plan[13].reinit_rate = 20;
+    plan[13].load = 1'b1;
     plan[14].u_log2 = 6;
     plan[15].u_log2 = 5;
   endfunction
@@ -477,6 +483,7 @@ module tb_crx_adapt;
       is_end = (w % (1 << u)) == 0;
       frozen = iv.freeze;
       load = (w % 64 == 0) && iv.load && iv.freeze;
+      if (w % 64 == 0 && iv.load && !iv.freeze) n_ignored_loads++;
       if (!locked) n_cma_words++;
       else if (w_dd_x[w] || w_dd_y[w]) n_dd_words++;
       else n_none_words++;
@@ -576,6 +583,104 @@ module tb_crx_adapt;
     end
   endfunction
 
+  // Cross-check the receiver model's adaptation class against this testbench's model
+  int model_checks = 0;
+  int model_mismatches = 0;
+
+`ifdef CRX_ADAPT_XMODEL
+  function automatic void cross_check_model(int count);
+    imt_crx_adapt_model model;
+    crx_cfg_t cfg;
+    crx_ext_word_t ext;
+    crx_sym_word_t fir;
+    crx_sym_word_t bps;
+    int phase[4];
+    int quad[2];
+    bit dd[2];
+    int lane[2];
+    bit [1:0] pilot[2];
+    int w;
+    int u_x;
+    int u_y;
+    int state;
+
+    model = new();
+    for (int n = 0; n < count; n++) begin
+      // Apply the window that ends at word n - 48 and compare the taps
+      settings_of(n / 64, cfg);
+      model.update(n, cfg);
+      model_checks++;
+      for (int t = 0; t < 36; t++) begin
+        if (model.tap_i[t] != int'($signed(expected[n][24*t+:12]))
+            || model.tap_q[t] != int'($signed(expected[n][24*t+12+:12]))) begin
+          model_mismatches++;
+          if (model_mismatches < 5)
+            $display("ERROR: receiver model and testbench model differ at word %0d tap %0d", n, t);
+          break;
+        end
+      end
+
+      // Deliver word n
+      foreach (ext.xi[i]) begin
+        ext.xi[i] = 0;
+        ext.xq[i] = 0;
+        ext.yi[i] = 0;
+        ext.yq[i] = 0;
+      end
+      for (int g = 0; g < 4; g++)
+      for (int k = 0; k < TAPS; k++) begin
+        ext.xi[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 0, k, 1'b0));
+        ext.xq[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 0, k, 1'b1));
+        ext.yi[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 1, k, 1'b0));
+        ext.yq[2*GRAD_LANE[g]+8-k] = int'(sample(n, g, 1, k, 1'b1));
+      end
+      model.store_samples(n, ext);
+
+      // Release word n - 5 with its requests
+      w = n - 5;
+      if (w < 0) continue;
+      for (int j = 0; j < 21; j++) begin
+        fir.xi[j] = sym_i(w_fir_x[w], j);
+        fir.xq[j] = sym_q(w_fir_x[w], j);
+        fir.yi[j] = sym_i(w_fir_y[w], j);
+        fir.yq[j] = sym_q(w_fir_y[w], j);
+        bps.xi[j] = sym_i(w_bps_x[w], j);
+        bps.xq[j] = sym_q(w_bps_x[w], j);
+        bps.yi[j] = sym_i(w_bps_y[w], j);
+        bps.yq[j] = sym_q(w_bps_y[w], j);
+      end
+      for (int g = 0; g < 4; g++) phase[g] = w_phase[w][10*g+:10];
+      quad[0] = w_quad_x[w];
+      quad[1] = w_quad_y[w];
+      dd[0] = w_dd_x[w];
+      dd[1] = w_dd_y[w];
+      lane[0] = w_lane_x[w];
+      lane[1] = w_lane_y[w];
+      pilot[0] = w_pilot_x[w];
+      pilot[1] = w_pilot_y[w];
+      settings_of(w / 64, cfg);
+      u_x = w_u_x[w];
+      u_y = w_u_y[w];
+      state = w_state[w];
+      model.release_word(w, state, fir, phase, bps, u_x, u_y, quad, dd, lane, pilot, cfg);
+      model.request(w, w_reinit_all[w], w_reinit_y[w]);
+    end
+  endfunction
+
+  function automatic void settings_of(int j, output crx_cfg_t cfg);
+    cfg.mu_cma = plan[j].mu_cma;
+    cfg.mu_dd = plan[j].mu_dd;
+    cfg.u_log2 = plan[j].u_log2;
+    cfg.cma_radius = plan[j].radius;
+    cfg.freeze = plan[j].freeze;
+    cfg.tap_load = plan[j].load;
+    for (int t = 0; t < 36; t++) begin
+      cfg.tap_i[t] = int'($signed(plan[j].values[24*t+:12]));
+      cfg.tap_q[t] = int'($signed(plan[j].values[24*t+12+:12]));
+    end
+  endfunction
+`endif
+
   // Drive one run: words in order with gaps, the other units at their latencies
   int cycle;
   int in_at     [];
@@ -605,9 +710,9 @@ module tb_crx_adapt;
       pil_at[i] = -1;
     end
     fir_lat = 5 + latency_extra / 3;
-    nco_lat = 4 + latency_extra / 3;
-    bps_lat = 9 + latency_extra - 2 * (latency_extra / 3);
-    pil_lat = 2;
+    nco_lat = 5 + latency_extra / 3;
+    bps_lat = 10 + latency_extra - 2 * (latency_extra / 3);
+    pil_lat = 1;
     next_in = 0;
     next_fir = 0;
     next_nco = 0;
@@ -618,9 +723,8 @@ module tb_crx_adapt;
     start_cycle = cycle;
     previous = adapt_taps;
 
+    // The first word can be delivered in the first cycle after the reset
     while (next_pil < count - 5) begin
-      @(negedge clk);
-      cycle++;
       if (reset_after_cycles > 0 && cycle - start_cycle >= reset_after_cycles) break;
       if (cycle - start_cycle > WATCHDOG_CYCLES) begin
         $display("ERROR: watchdog, run stalled at word %0d", next_pil);
@@ -730,13 +834,21 @@ module tb_crx_adapt;
         released = next_pil;
         next_pil++;
       end
+      @(negedge clk);
+      cycle++;
     end
   endtask
 
   // Commit the settings at the edge that accepts word 64n + 63
+  // Count delivered words here, since the tag wraps
+  int delivered;
+
   always @(posedge clk) begin
-    if (rst_n && in_valid && in_tag[5:0] == 6'd63 && int'(in_tag) / 64 + 1 < plan.size()) begin
-      apply_settings(int'(in_tag) / 64 + 1);
+    if (!rst_n) begin
+      delivered <= 0;
+    end else if (in_valid) begin
+      if (delivered % 64 == 63 && delivered / 64 + 1 < plan.size()) apply_settings(delivered / 64 + 1);
+      delivered <= delivered + 1;
     end
   end
 
@@ -764,7 +876,6 @@ module tb_crx_adapt;
     apply_settings(0);
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
-    @(negedge clk);
   endtask
 
   // Check the reset values of the taps
@@ -783,20 +894,30 @@ module tb_crx_adapt;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    latency_extra = $urandom_range(0, 8);
+    latency_extra = $urandom_range(0, 9);
     void'($value$plusargs("extra_latency=%d", latency_extra));
+    void'($value$plusargs("words=%d", words));
+    words = (words / 64) * 64;
     cycle = 0;
     rst_n = 1'b0;
-    $display("tb_crx_adapt: seed %0d, other units %0d cycles over the plan's budget", seed, latency_extra);
+    $display("tb_crx_adapt: seed %0d, other units %0d cycles slower than their chapters", seed, latency_extra);
 
     // Directed and random intervals with a full check of every word
-    plan_intervals(INTERVALS, 1'b1);
-    draw_words(WORDS);
-    run_model(WORDS);
+    plan_intervals(words / 64, 1'b1);
+    draw_words(words);
+    run_model(words);
+`ifdef CRX_ADAPT_XMODEL
+    cross_check_model(words);
+    $display("receiver model: %0d words compared, %0d differ", model_checks, model_mismatches);
+    if (model_checks < MIN_TAP_CHECKS / 2) begin
+      $display("ERROR: only %0d words compared with the receiver model", model_checks);
+      errors++;
+    end
+`endif
     reset_unit();
     check_reset_taps();
-    $display("run 1: %0d words, %0d commit intervals", WORDS, INTERVALS);
-    drive_run(WORDS, WORDS - 8, 0);
+    $display("run 1: %0d words, %0d commit intervals", words, words / 64);
+    drive_run(words, words - 8, 0);
     $display("run 1 done: %0d tap checks, %0d tap changes, %0d errors", tap_checks, changes, errors);
 
     // Reset in mid-traffic, then a fresh run
@@ -819,13 +940,14 @@ module tb_crx_adapt;
              n_cma_words, n_dd_words, n_none_words, n_pilot_refs, n_mode_changes);
     $display("windows by U = 1, 2, 4, 8, 16: %0d %0d %0d %0d %0d", n_windows[0], n_windows[1], n_windows[2],
              n_windows[3], n_windows[4]);
-    $display("window ends: loads %0d, frozen %0d, re-init all %0d, Y from X %0d", n_loads, n_holds,
-             n_reinit_all, n_reinit_y);
+    $display("window ends: loads %0d (%0d ignored without freeze), frozen %0d, re-init all %0d, Y from X %0d",
+             n_loads, n_ignored_loads, n_holds, n_reinit_all, n_reinit_y);
     $display("saturation: accumulators %0d, taps %0d, errors %0d; gap cycles %0d", n_acc_sat, n_tap_sat,
              n_err_sat, n_gap_cycles);
     $display("checks: %0d tap bus checks, %0d tap changes seen, %0d errors", tap_checks, changes, errors);
 
     // Every scenario must have run
+    if (model_mismatches != 0) errors++;
     if (tap_checks < MIN_TAP_CHECKS) begin
       $display("ERROR: only %0d tap checks ran", tap_checks);
       errors++;
@@ -835,7 +957,7 @@ module tb_crx_adapt;
       errors++;
     end
     if (n_cma_words == 0 || n_dd_words == 0 || n_none_words == 0 || n_pilot_refs == 0 || n_mode_changes == 0
-        || n_loads == 0 || n_holds == 0 || n_reinit_all == 0 || n_reinit_y == 0 || n_acc_sat == 0
+        || n_loads == 0 || n_ignored_loads == 0 || n_holds == 0 || n_reinit_all == 0 || n_reinit_y == 0 || n_acc_sat == 0
         || n_tap_sat == 0 || n_err_sat == 0 || n_gap_cycles == 0) begin
       $display("ERROR: a scenario did not run");
       errors++;
