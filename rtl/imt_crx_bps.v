@@ -78,6 +78,7 @@ module imt_crx_bps (
   wire                 bps_outlier_x_s8;
   wire                 bps_outlier_y_s8;
   wire                 bps_interval_start_s7;
+  wire                 bps_interval_end_s7;
 
   integer              sym;
   integer              stage;
@@ -202,6 +203,7 @@ module imt_crx_bps (
   end
 
   assign bps_interval_start_s7 = bps_tag_q[7][5:0] == 6'd0;
+  assign bps_interval_end_s7   = bps_tag_q[7][5:0] == 6'd63;
 
   // Metrics of both polarizations
   imt_crx_bps_metric u_metric_x (
@@ -234,6 +236,7 @@ module imt_crx_bps (
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
       .interval_start_s7(bps_interval_start_s7),
+      .interval_end_s7  (bps_interval_end_s7),
       .u_s7             (bps_u_x_s7),
       .outlier_s8       (bps_outlier_x_s8)
   );
@@ -249,6 +252,7 @@ module imt_crx_bps (
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
       .interval_start_s7(bps_interval_start_s7),
+      .interval_end_s7  (bps_interval_end_s7),
       .u_s7             (bps_u_y_s7),
       .outlier_s8       (bps_outlier_y_s8)
   );

@@ -28,12 +28,13 @@ module imt_crx_bps_metric (
   localparam integer GROUP_SYMS = 7;
   localparam integer SQ_W = 2 * DIST_W;
   localparam signed [PROD_W-1:0] ROUND_HALF = 1 << (CRX_BPS_ROT_SHIFT - 1);
-  localparam integer OUTER_EDGE_INT = 2 * CRX_BPS_LVL;
   localparam integer OUTER_LVL_INT = 3 * CRX_BPS_LVL;
-  localparam signed [V_W-1:0] OUTER_EDGE = OUTER_EDGE_INT[V_W-1:0];
-  localparam signed [V_W-1:0] INNER_LVL = CRX_BPS_LVL[V_W-1:0];
   localparam signed [V_W-1:0] OUTER_LVL = OUTER_LVL_INT[V_W-1:0];
   localparam [DIST_W-1:0] DIST_MAX = CRX_BPS_DIST_MAX[DIST_W-1:0];
+  localparam integer INNER_END_INT = 4 * CRX_BPS_LVL;
+  localparam integer OUTER_END_INT = OUTER_LVL_INT + CRX_BPS_DIST_MAX - 1;
+  localparam signed [V_W-1:0] INNER_END = INNER_END_INT[V_W-1:0];
+  localparam signed [V_W-1:0] OUTER_END = OUTER_END_INT[V_W-1:0];
   localparam [SQ_W:0] CAP = CRX_BPS_CAP[SQ_W:0];
 
   // Rotate one part by a test phase and round to half steps
@@ -59,15 +60,20 @@ module imt_crx_bps_metric (
   // Distance of one part to its nearest level, clamped where it can only reach the cap
   function [DIST_W-1:0] distance;
     input signed [V_W-1:0] value;
-    reg signed [V_W-1:0] offset;
-    reg [V_W-1:0] magnitude;
+    reg [DIST_W-1:0] inner;
     begin
-      if (value >= OUTER_EDGE) offset = value - OUTER_LVL;
-      else if (value >= 0) offset = value - INNER_LVL;
-      else if (value >= -OUTER_EDGE) offset = value + INNER_LVL;
-      else offset = value + OUTER_LVL;
-      magnitude = offset[V_W-1] ? -offset : offset;
-      distance = magnitude > {{(V_W - DIST_W) {1'b0}}, DIST_MAX} ? DIST_MAX : magnitude[DIST_W-1:0];
+      // Levels sit at 16 + 32k, so inside +-64 the offset is the low five bits less 16
+      inner = {~value[DIST_W-1], value[DIST_W-2:0]};
+      if (value > OUTER_END || value < -OUTER_END) begin
+        distance = DIST_MAX;
+      end else if (value >= INNER_END) begin
+        // Only the low bits matter, since the distance lies in 16..22 here
+        distance = value[DIST_W-1:0] - OUTER_LVL[DIST_W-1:0];
+      end else if (value < -INNER_END) begin
+        distance = -value[DIST_W-1:0] - OUTER_LVL[DIST_W-1:0];
+      end else begin
+        distance = inner[DIST_W-1] ? -inner : inner;
+      end
     end
   endfunction
 
