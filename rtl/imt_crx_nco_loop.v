@@ -48,20 +48,17 @@ module imt_crx_nco_loop (
   localparam [TAG_W-1:0] INTERVAL_WORDS = CRX_FREQ_WORDS[TAG_W-1:0];
   localparam [5:0] LAST_OF_INTERVAL = 6'd63;
 
-  // Round v / 2^shift half away from zero
-  function [NCO_W-1:0] round_shift;
+  // Bias v for a division by 2^shift that rounds half away from zero
+  function [NCO_W:0] round_bias;
     input [NCO_W-1:0] value;
     input [3:0] shift;
     reg [NCO_W:0] half;
-    reg [NCO_W:0] biased;
     begin
       if (shift == 4'd0) begin
-        round_shift = value;
+        round_bias = {value[NCO_W-1], value};
       end else begin
         half = {{NCO_W{1'b0}}, 1'b1} << (shift - 4'd1);
-        biased = {value[NCO_W-1], value} + half - {{NCO_W{1'b0}}, value[NCO_W-1]};
-        biased = $signed(biased) >>> shift;
-        round_shift = biased[NCO_W-1:0];
+        round_bias = {value[NCO_W-1], value} + half - {{NCO_W{1'b0}}, value[NCO_W-1]};
       end
     end
   endfunction
@@ -85,9 +82,15 @@ module imt_crx_nco_loop (
   reg  [      MAG_W-1:0] loop_det_mag_q;
   reg                    loop_det_los_q;
   reg                    loop_calc_a_q;
+  reg                    loop_calc_b_q;
   reg                    loop_hold_a;
-  reg  [      NCO_W-1:0] loop_step_det_a;
-  reg  [      NCO_W-1:0] loop_step_slope_a;
+  reg                    loop_hold_b;
+  reg  [        NCO_W:0] loop_bias_det_a;
+  reg  [        NCO_W:0] loop_bias_slope_a;
+  reg  [            3:0] loop_shift_det_a;
+  reg  [            3:0] loop_shift_slope_a;
+  reg  [        NCO_W:0] loop_step_det_b;
+  reg  [        NCO_W:0] loop_step_slope_b;
   reg  [      NCO_W-1:0] loop_next_freq_q;
   reg                    loop_next_valid_q;
   // Read by the bound checker only
@@ -228,26 +231,39 @@ module imt_crx_nco_loop (
     {CRX_SLOPE_SHIFT{1'b0}}
   };
 
-  // Scale the two terms
+  // Scale the two terms: bias, then shift
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_calc_a_q     <= 1'b0;
-      loop_hold_a       <= 1'b0;
-      loop_step_det_a   <= {NCO_W{1'b0}};
-      loop_step_slope_a <= {NCO_W{1'b0}};
+      loop_calc_a_q      <= 1'b0;
+      loop_calc_b_q      <= 1'b0;
+      loop_hold_a        <= 1'b0;
+      loop_hold_b        <= 1'b0;
+      loop_bias_det_a    <= {(NCO_W + 1) {1'b0}};
+      loop_bias_slope_a  <= {(NCO_W + 1) {1'b0}};
+      loop_shift_det_a   <= 4'd0;
+      loop_shift_slope_a <= 4'd0;
+      loop_step_det_b    <= {(NCO_W + 1) {1'b0}};
+      loop_step_slope_b  <= {(NCO_W + 1) {1'b0}};
     end else begin
       loop_calc_a_q <= loop_calc_start;
+      loop_calc_b_q <= loop_calc_a_q;
       if (loop_calc_start) begin
         loop_hold_a <= loop_det_los_q || loop_det_mag_q < {{(MAG_W - 16) {1'b0}}, loop_thresh_q};
-        loop_step_det_a <= round_shift(loop_angle_ext, loop_gain_q);
-        loop_step_slope_a <= round_shift(loop_slope_scaled, loop_slope_gain_q);
+        loop_bias_det_a <= round_bias(loop_angle_ext, loop_gain_q);
+        loop_bias_slope_a <= round_bias(loop_slope_scaled, loop_slope_gain_q);
+        loop_shift_det_a <= loop_gain_q;
+        loop_shift_slope_a <= loop_slope_gain_q;
+      end
+      if (loop_calc_a_q) begin
+        loop_hold_b       <= loop_hold_a;
+        loop_step_det_b   <= $signed(loop_bias_det_a) >>> loop_shift_det_a;
+        loop_step_slope_b <= $signed(loop_bias_slope_a) >>> loop_shift_slope_a;
       end
     end
   end
 
   // Add, saturate and keep until the interval start two intervals on
-  assign loop_sum = {loop_freq_q[NCO_W-1], loop_freq_q} + {loop_step_det_a[NCO_W-1], loop_step_det_a}
-      + {loop_step_slope_a[NCO_W-1], loop_step_slope_a};
+  assign loop_sum = {loop_freq_q[NCO_W-1], loop_freq_q} + loop_step_det_b + loop_step_slope_b;
   assign loop_sum_sat = $signed(
       loop_sum
   ) > LIMIT ? LIMIT[NCO_W-1:0] : $signed(
@@ -261,9 +277,9 @@ module imt_crx_nco_loop (
       loop_result_seen_q <= 1'b0;
       loop_discard_q     <= 1'b0;
     end else begin
-      if (loop_calc_a_q) begin
+      if (loop_calc_b_q) begin
         loop_next_freq_q   <= loop_sum_sat;
-        loop_next_valid_q  <= !loop_hold_a && !loop_discard_q;
+        loop_next_valid_q  <= !loop_hold_b && !loop_discard_q;
         loop_result_seen_q <= 1'b1;
         loop_discard_q     <= 1'b0;
       end

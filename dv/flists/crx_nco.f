@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/imt_crx_nco_derot.v
+rtl/imt_crx_nco_fd_pair.v
 rtl/imt_crx_nco_fd.v
 rtl/imt_crx_nco_cordic.v
 rtl/imt_crx_nco_loop.v
