@@ -435,7 +435,8 @@ module tb_crx_nco;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && freq_checks.size() > 0 && freq_checks[0].due == cycle) begin
-      freq_check_t fc = freq_checks.pop_front();
+      freq_check_t fc;
+      fc = freq_checks.pop_front();
       checks++;
       if (signed24(nco_freq) != fc.value) begin
         $error("word %0d increment %0d, expected %0d", fc.word, signed24(nco_freq), fc.value);
@@ -501,14 +502,16 @@ module tb_crx_nco;
         reload_next = 1'b0;
       end
       if (bps_queue.size() > 0 && bps_queue[0].due == cycle + 1) begin
-        event_t ev = bps_queue.pop_front();
+        event_t ev;
+        ev = bps_queue.pop_front();
         bps_valid <= 1'b1;
         bps_tag <= 16'(ev.word);
         bps_u_x <= 7'(u_x_of[ev.word]);
         bps_u_y <= 7'(u_y_of[ev.word]);
       end
       if (fb_queue.size() > 0 && fb_queue[0].due == cycle + 1) begin
-        event_t ev = fb_queue.pop_front();
+        event_t ev;
+        ev = fb_queue.pop_front();
         pil_fb_valid <= 1'b1;
         pil_fb_tag <= 16'(ev.word);
         pil_fb_quad_x <= 2'(q_x_of[ev.word]);
