@@ -139,7 +139,10 @@ arrives:
 
 The flag compares m(w) with BPS_LIMIT / 32 times the mean (A / 16) after
 word w-2, one word behind so that the multiply stays out of the update
-loop. An outlier word still updates the mean, with its metric clipped to
+loop. The bound of word w is formed while word w-1 is decided, so the unit
+reads the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
+decided. The register commit for interval m has always happened by then,
+because it takes place when the input unit accepts word 64m-1. An outlier word still updates the mean, with its metric clipped to
 the limit, so the mean can follow a real change of the noise level at up to
 BPS_LIMIT / 32 - 1 of itself every 16 words.
 
