@@ -117,7 +117,9 @@ a = u >> 5 by swap and negate:
     a = 0: (p_r, p_i)    a = 1: (p_i, -p_r)
     a = 2: (-p_r, -p_i)  a = 3: (-p_i, p_r)
 
-The result equals derot(z, 8u) of the frequency unit bit for bit. The
+The result equals derot(z, 8u) of the frequency unit bit for bit. The unit
+turns the input by the quarter before the fine rotation, which gives the
+same result, because rounding and saturation are odd functions. The
 outputs are bps_x and bps_y, with bps_u_x and bps_u_y.
 
 Outlier flag
@@ -182,7 +184,7 @@ Pipeline and latency
    * - 7
      - u and m of the word
    * - 8
-     - Outlier flag, fine table values
+     - Outlier flag, fine table values, the word turned by its quarter
    * - 9
      - Products of the fine derotation
    * - 10

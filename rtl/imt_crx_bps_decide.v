@@ -48,6 +48,7 @@ module imt_crx_bps_decide (
   reg     [    PROD_W-1:0] bps_bound_q;
   wire    [   LIMIT_W-1:0] bps_limit;
   wire    [   LIMIT_W-1:0] bps_limit_next;
+  reg     [   LIMIT_W-1:0] bps_cfg_limit_q;
   wire    [    PROD_W-1:0] bps_bound_next;
   wire    [    PROD_W-1:0] bps_scaled_min;
   wire                     bps_outlier;
@@ -158,8 +159,8 @@ module imt_crx_bps_decide (
 
   // Outlier flag against the mean after the word before the previous one. The bound of a word
   // is formed while the word before it is decided, so the multiply stays out of the mean loop.
-  assign bps_limit = interval_start_s7 ? cfg_bps_limit : bps_limit_q;
-  assign bps_limit_next = interval_end_s7 ? cfg_bps_limit : bps_limit;
+  assign bps_limit = interval_start_s7 ? bps_cfg_limit_q : bps_limit_q;
+  assign bps_limit_next = interval_end_s7 ? bps_cfg_limit_q : bps_limit;
   assign bps_bound_next = bps_limit_next * bps_mean_q;
   assign bps_scaled_min = {{(PROD_W - WORD_W - SCALE) {1'b0}}, bps_min_s7, {SCALE{1'b0}}};
   assign bps_outlier = bps_words_q[1] && bps_scaled_min > bps_bound_q;
@@ -167,6 +168,15 @@ module imt_crx_bps_decide (
   assign bps_mean_next = bps_words_q == 2'd0
       ? {bps_min_s7, {CRX_BPS_MEAN_SHIFT{1'b0}}}
       : bps_mean_q - (bps_mean_q >> CRX_BPS_MEAN_SHIFT) + {{(MEAN_W - WORD_W) {1'b0}}, bps_clipped};
+
+  // Register the setting once, away from the multiply
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bps_cfg_limit_q <= {LIMIT_W{1'b0}};
+    end else begin
+      bps_cfg_limit_q <= cfg_bps_limit;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

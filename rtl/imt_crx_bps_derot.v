@@ -45,8 +45,7 @@ module imt_crx_bps_derot (
 
   reg                         valid_s8;
   reg                         valid_s9;
-  reg     [              3:0] bps_quarter_sel_s8;
-  reg     [              3:0] bps_quarter_sel_s9;
+  wire    [              3:0] bps_quarter_sel_s7;
   reg     [       TRIG_W-1:0] bps_cos_s8;
   reg     [       TRIG_W-1:0] bps_sin_s8;
   reg     [  SYMS*CSYM_W-1:0] bps_sym_s8;
@@ -71,20 +70,33 @@ module imt_crx_bps_derot (
     end
   end
 
-  // Fine table and quarter select
+  // Turn by the quarter with swap and negate before the fine rotation. Rounding and saturation
+  // are odd functions, so the result equals turning the finely rotated symbol afterwards.
+  assign bps_quarter_sel_s7 = 4'b0001 << u_s7[6:5];
+
   always @(posedge clk) begin
     if (valid_s7) begin
-      bps_cos_s8         <= {1'b0, CRX_SIN_TABLE[bps_cos_index*CRX_SIN_W+:CRX_SIN_W]};
-      bps_sin_s8         <= {1'b0, CRX_SIN_TABLE[bps_sin_index*CRX_SIN_W+:CRX_SIN_W]};
-      bps_quarter_sel_s8 <= 4'b0001 << u_s7[6:5];
-      bps_sym_s8         <= sym_s7;
+      bps_cos_s8 <= {1'b0, CRX_SIN_TABLE[bps_cos_index*CRX_SIN_W+:CRX_SIN_W]};
+      bps_sin_s8 <= {1'b0, CRX_SIN_TABLE[bps_sin_index*CRX_SIN_W+:CRX_SIN_W]};
+      for (sym = 0; sym < SYMS; sym = sym + 1) begin : quarter
+        reg [SYM_W-1:0] part_re, part_im;
+        part_re = sym_s7[sym*CSYM_W+:SYM_W];
+        part_im = sym_s7[sym*CSYM_W+SYM_W+:SYM_W];
+        bps_sym_s8[sym*CSYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s7[0]}} & part_re)
+            | ({SYM_W{bps_quarter_sel_s7[1]}} & part_im)
+            | ({SYM_W{bps_quarter_sel_s7[2]}} & -part_re)
+            | ({SYM_W{bps_quarter_sel_s7[3]}} & -part_im);
+        bps_sym_s8[sym*CSYM_W+SYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s7[0]}} & part_im)
+            | ({SYM_W{bps_quarter_sel_s7[1]}} & -part_re)
+            | ({SYM_W{bps_quarter_sel_s7[2]}} & -part_im)
+            | ({SYM_W{bps_quarter_sel_s7[3]}} & part_re);
+      end
     end
   end
 
   // Multiply
   always @(posedge clk) begin
     if (valid_s8) begin
-      bps_quarter_sel_s9 <= bps_quarter_sel_s8;
       for (sym = 0; sym < SYMS; sym = sym + 1) begin : product
         reg signed [SYM_W-1:0] part_re, part_im;
         part_re = bps_sym_s8[sym*CSYM_W+:SYM_W];
@@ -97,26 +109,17 @@ module imt_crx_bps_derot (
     end
   end
 
-  // Round, saturate, then turn by the quarter with swap and negate
+  // Round and saturate
   always @(posedge clk) begin
     if (valid_s9) begin
-      for (sym = 0; sym < SYMS; sym = sym + 1) begin : quarter
+      for (sym = 0; sym < SYMS; sym = sym + 1) begin : fine
         reg signed [SUM_W-1:0] sum_re, sum_im;
-        reg [SYM_W-1:0] fine_re, fine_im;
         sum_re = $signed(bps_prod_s9[(4*sym+0)*PROD_W+:PROD_W]) +
             $signed(bps_prod_s9[(4*sym+1)*PROD_W+:PROD_W]);
         sum_im = $signed(bps_prod_s9[(4*sym+2)*PROD_W+:PROD_W]) -
             $signed(bps_prod_s9[(4*sym+3)*PROD_W+:PROD_W]);
-        fine_re = round_sat(sum_re);
-        fine_im = round_sat(sum_im);
-        sym_s10[sym*CSYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s9[0]}} & fine_re)
-            | ({SYM_W{bps_quarter_sel_s9[1]}} & fine_im)
-            | ({SYM_W{bps_quarter_sel_s9[2]}} & -fine_re)
-            | ({SYM_W{bps_quarter_sel_s9[3]}} & -fine_im);
-        sym_s10[sym*CSYM_W+SYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s9[0]}} & fine_im)
-            | ({SYM_W{bps_quarter_sel_s9[1]}} & -fine_re)
-            | ({SYM_W{bps_quarter_sel_s9[2]}} & -fine_im)
-            | ({SYM_W{bps_quarter_sel_s9[3]}} & fine_re);
+        sym_s10[sym*CSYM_W+:SYM_W] <= round_sat(sum_re);
+        sym_s10[sym*CSYM_W+SYM_W+:SYM_W] <= round_sat(sum_im);
       end
     end
   end

@@ -92,13 +92,13 @@ endmodule
 module imt_crx_bps_derot_checker (
   input logic       clk,
   input logic       rst_n,
-  input logic       valid_s9,
-  input logic [3:0] bps_quarter_sel_s9
+  input logic       valid_s7,
+  input logic [3:0] bps_quarter_sel_s7
 );
 
   // The quarter select of the swap and negate is one-hot
   a_quarter_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    valid_s9 |-> $onehot(bps_quarter_sel_s9));
+    valid_s7 |-> $onehot(bps_quarter_sel_s7));
 
 endmodule
 
@@ -120,6 +120,6 @@ bind imt_crx_bps imt_crx_bps_checker u_bps_checker (
 bind imt_crx_bps_derot imt_crx_bps_derot_checker u_derot_checker (
   .clk               (clk),
   .rst_n             (rst_n),
-  .valid_s9          (valid_s9),
-  .bps_quarter_sel_s9(bps_quarter_sel_s9)
+  .valid_s7          (valid_s7),
+  .bps_quarter_sel_s7(bps_quarter_sel_s7)
 );
