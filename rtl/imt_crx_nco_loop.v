@@ -76,7 +76,11 @@ module imt_crx_nco_loop (
   reg  [    SLOPE_W-1:0] loop_slope_y_q;
   reg  [    TOTAL_W-1:0] loop_slope_total_q;
   reg                    loop_slope_ready_q;
-  reg  [      TAG_W-1:0] loop_last_fb_tag_q;
+  reg                    loop_fb_valid_q;
+  reg  [      TAG_W-1:0] loop_fb_tag_q;
+  reg  [            1:0] loop_fb_quad_x_q;
+  reg  [            1:0] loop_fb_quad_y_q;
+  reg                    loop_fb_locked_q;
   reg                    loop_det_ready_q;
   reg  [CRX_ANGLE_W-1:0] loop_det_angle_q;
   reg  [      MAG_W-1:0] loop_det_mag_q;
@@ -158,6 +162,25 @@ module imt_crx_nco_loop (
     end
   end
 
+  // Register the released word's feedback and the lock state that comes with it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_fb_valid_q  <= 1'b0;
+      loop_fb_tag_q    <= {TAG_W{1'b0}};
+      loop_fb_quad_x_q <= 2'd0;
+      loop_fb_quad_y_q <= 2'd0;
+      loop_fb_locked_q <= 1'b0;
+    end else begin
+      loop_fb_valid_q <= pil_fb_valid;
+      if (pil_fb_valid) begin
+        loop_fb_tag_q    <= pil_fb_tag;
+        loop_fb_quad_x_q <= pil_fb_quad_x;
+        loop_fb_quad_y_q <= pil_fb_quad_y;
+        loop_fb_locked_q <= acq_locked;
+      end
+    end
+  end
+
   // Keep the unwrapped index of recent words until their quadrant arrives
   always @(posedge clk) begin
     if (bps_valid) begin
@@ -167,14 +190,14 @@ module imt_crx_nco_loop (
   end
 
   // Per-word phase steps of the released words
-  assign loop_pos_x = loop_ring_x[pil_fb_tag[RING_W-1:0]] + {pil_fb_quad_x, 5'd0};
-  assign loop_pos_y = loop_ring_y[pil_fb_tag[RING_W-1:0]] + {pil_fb_quad_y, 5'd0};
+  assign loop_pos_x = loop_ring_x[loop_fb_tag_q[RING_W-1:0]] + {loop_fb_quad_x_q, 5'd0};
+  assign loop_pos_y = loop_ring_y[loop_fb_tag_q[RING_W-1:0]] + {loop_fb_quad_y_q, 5'd0};
   assign loop_step_x = loop_pos_x - loop_prev_x_q;
   assign loop_step_y = loop_pos_y - loop_prev_y_q;
-  assign loop_term_x = acq_locked ? {{(SLOPE_W - IDX_W) {loop_step_x[IDX_W-1]}}, loop_step_x} : {SLOPE_W{1'b0}};
-  assign loop_term_y = acq_locked ? {{(SLOPE_W - IDX_W) {loop_step_y[IDX_W-1]}}, loop_step_y} : {SLOPE_W{1'b0}};
-  assign loop_slope_x = (pil_fb_tag[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_x_q) + loop_term_x;
-  assign loop_slope_y = (pil_fb_tag[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_y_q) + loop_term_y;
+  assign loop_term_x = loop_fb_locked_q ? {{(SLOPE_W - IDX_W) {loop_step_x[IDX_W-1]}}, loop_step_x} : {SLOPE_W{1'b0}};
+  assign loop_term_y = loop_fb_locked_q ? {{(SLOPE_W - IDX_W) {loop_step_y[IDX_W-1]}}, loop_step_y} : {SLOPE_W{1'b0}};
+  assign loop_slope_x = (loop_fb_tag_q[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_x_q) + loop_term_x;
+  assign loop_slope_y = (loop_fb_tag_q[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_y_q) + loop_term_y;
 
   // Sum the slope over the interval
   always @(posedge clk or negedge rst_n) begin
@@ -185,16 +208,14 @@ module imt_crx_nco_loop (
       loop_slope_y_q     <= {SLOPE_W{1'b0}};
       loop_slope_total_q <= {TOTAL_W{1'b0}};
       loop_slope_ready_q <= 1'b0;
-      loop_last_fb_tag_q <= {TAG_W{1'b0}};
     end else begin
-      if (pil_fb_valid) begin
-        loop_prev_x_q      <= loop_pos_x;
-        loop_prev_y_q      <= loop_pos_y;
-        loop_slope_x_q     <= loop_slope_x;
-        loop_slope_y_q     <= loop_slope_y;
-        loop_last_fb_tag_q <= pil_fb_tag;
+      if (loop_fb_valid_q) begin
+        loop_prev_x_q  <= loop_pos_x;
+        loop_prev_y_q  <= loop_pos_y;
+        loop_slope_x_q <= loop_slope_x;
+        loop_slope_y_q <= loop_slope_y;
       end
-      if (pil_fb_valid && pil_fb_tag[5:0] == LAST_OF_INTERVAL) begin
+      if (loop_fb_valid_q && loop_fb_tag_q[5:0] == LAST_OF_INTERVAL) begin
         loop_slope_total_q <= {loop_slope_x[SLOPE_W-1], loop_slope_x}
             + {loop_slope_y[SLOPE_W-1], loop_slope_y};
         loop_slope_ready_q <= 1'b1;
@@ -292,7 +313,7 @@ module imt_crx_nco_loop (
   end
 
   // Reload word: the first interval start at least CRX_D_A words after the deciding word
-  assign loop_reload_new = (loop_last_fb_tag_q + RELOAD_AHEAD) & INTERVAL_MASK;
+  assign loop_reload_new = (loop_fb_tag_q + RELOAD_AHEAD) & INTERVAL_MASK;
 
   always @(*) begin
     loop_reload_pending = loop_reload_pending_q;
