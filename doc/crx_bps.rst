@@ -135,13 +135,19 @@ arrives:
 
     word 0:      flag = 0,  A(0) = 16 m(0)
     word 1:      flag = 0,  A(1) = A(0) - (A(0) >> 4) + m(1)
-    word w >= 2: flag = (512 m(w) > BPS_LIMIT A(w-2))
-                 m'   = flag ? (BPS_LIMIT A(w-2)) >> 9 : m(w)
-                 A(w) = A(w-1) - (A(w-1) >> 4) + m'
+    word w >= 2: bound = BPS_LIMIT A(w-2) + 512 F
+                 flag  = (512 m(w) > bound)
+                 m'    = flag ? bound >> 9 : m(w)
+                 A(w)  = A(w-1) - (A(w-1) >> 4) + m'
 
 The flag compares m(w) with BPS_LIMIT / 32 times the mean (A / 16) after
-word w-2, one word behind so that the multiply stays out of the update
-loop. The bound of word w is formed while word w-1 is decided, so the unit
+word w-2, plus a floor F = CRX_BPS_FLOOR = 1536. The mean is taken one word
+behind so that the multiply stays out of the update loop. The floor is
+three capped symbols: a quarter-turn step of the channel inside a word
+leaves two or three symbols at an intermediate phase, each near the cap, and
+at a high SNR these alone would exceed a multiple of the small mean. A noise
+burst or a step of other than a quarter turn raises the metric of every
+symbol and still exceeds the bound. The bound of word w is formed while word w-1 is decided, so the unit
 reads the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
 decided. The register commit for interval m has always happened by then,
 because it takes place when the input unit accepts word 64m-1. An outlier word still updates the mean, with its metric clipped to

@@ -30,6 +30,8 @@ module imt_crx_bps_decide (
   localparam integer LIMIT_W = CRX_BPS_LIMIT_W;
   localparam integer PROD_W = LIMIT_W + MEAN_W;
   localparam integer SCALE = CRX_BPS_LIMIT_FRAC + CRX_BPS_MEAN_SHIFT;
+  localparam integer FLOOR_INT = CRX_BPS_FLOOR << SCALE;
+  localparam [LIMIT_W+MEAN_W-1:0] FLOOR = FLOOR_INT[LIMIT_W+MEAN_W-1:0];
   localparam [IDX_W-1:0] HALF_QUARTER = CRX_BPS_STEP_MAX[IDX_W-1:0];
 
   reg     [    SUMS_W-1:0] bps_sum_prev_q;
@@ -161,7 +163,7 @@ module imt_crx_bps_decide (
   // is formed while the word before it is decided, so the multiply stays out of the mean loop.
   assign bps_limit = interval_start_s7 ? bps_cfg_limit_q : bps_limit_q;
   assign bps_limit_next = interval_end_s7 ? bps_cfg_limit_q : bps_limit;
-  assign bps_bound_next = bps_limit_next * bps_mean_q;
+  assign bps_bound_next = bps_limit_next * bps_mean_q + FLOOR;
   assign bps_scaled_min = {{(PROD_W - WORD_W - SCALE) {1'b0}}, bps_min_s7, {SCALE{1'b0}}};
   assign bps_outlier = bps_words_q[1] && bps_scaled_min > bps_bound_q;
   assign bps_clipped = bps_outlier ? bps_bound_q[SCALE+WORD_W-1:SCALE] : bps_min_s7;

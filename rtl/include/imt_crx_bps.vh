@@ -21,5 +21,6 @@ localparam integer CRX_BPS_MEAN_W     = 18;
 localparam integer CRX_BPS_MEAN_SHIFT = 4;
 localparam integer CRX_BPS_LIMIT_W    = 8;
 localparam integer CRX_BPS_LIMIT_FRAC = 5;
+localparam integer CRX_BPS_FLOOR      = 1536;
 
 /* verilator lint_on UNUSEDPARAM */

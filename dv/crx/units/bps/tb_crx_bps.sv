@@ -99,6 +99,8 @@ module tb_crx_bps;
   int capped = 0;
   int saturated = 0;
   int gaps_in_window = 0;
+  int step_words = 0;
+  int step_flags = 0;
   longint cycle = 0;
 
   function automatic longint round_away_real(real value);
@@ -196,7 +198,7 @@ module tb_crx_bps;
     end else begin
       clipped = m;
       if (st.words >= 2) begin
-        bound = longint'(limit) * st.mean_prev;
+        bound = longint'(limit) * st.mean_prev + 1536 * 512;
         if (512 * longint'(m) > bound) begin
           flag = 1'b1;
           clipped = bound >>> 9;
@@ -288,6 +290,18 @@ module tb_crx_bps;
       im = gain * qam_level() + noise_sd * gaussian();
       w.re[j] = clamp(round_away_real(re * c - im * s), 511);
       w.im[j] = clamp(round_away_real(re * s + im * c), 511);
+    end
+  endfunction
+
+  // A quarter-turn step after symbol `at`, with two symbols at the halfway phase
+  function automatic void step_word(real phase, int at, output word_t w);
+    word_t early, middle, late;
+    make_word(phase, early);
+    make_word(phase + PI / 4.0, middle);
+    make_word(phase + PI / 2.0, late);
+    for (int j = 0; j < SYMS; j++) begin
+      w.re[j] = (j < at) ? early.re[j] : (j < at + 2) ? middle.re[j] : late.re[j];
+      w.im[j] = (j < at) ? early.im[j] : (j < at + 2) ? middle.im[j] : late.im[j];
     end
   endfunction
 
@@ -504,6 +518,21 @@ module tb_crx_bps;
       noise_sd = 5.0;
     end
 
+    // A quarter-turn step inside a word must not look like an outlier
+    $display("tb_crx_bps: quarter-turn steps inside words");
+    noise_sd = 2.0;
+    cfg_bps_limit = 8'd96;
+    for (int n = 0; n < 20; n++) begin
+      send_phase(24, 0.0, 0.0, 0);
+      step_word(phase_x, $urandom_range(2, 17), wx);
+      make_word(phase_y, wy);
+      phase_x += PI / 2.0;
+      step_words++;
+      send(wx, wy, 0);
+      send_phase(1, 0.0, 0.0, 0);
+      if (expected[expected.size() - 1].out_x) step_flags++;
+    end
+
     $display("tb_crx_bps: extreme inputs");
     for (int n = 0; n < 40; n++) begin
       extreme_word(wx);
@@ -534,6 +563,11 @@ module tb_crx_bps;
              checks, errors, ties, half_steps, quarter_moves, outliers, capped, saturated, gaps_in_window);
     if (checks < MIN_CHECKS) begin
       $error("only %0d checks ran, at least %0d needed", checks, MIN_CHECKS);
+      errors++;
+    end
+    $display("tb_crx_bps: %0d words with a quarter-turn step inside, %0d flagged", step_words, step_flags);
+    if (step_flags != 0) begin
+      $error("%0d quarter-turn steps inside a word were flagged as outliers", step_flags);
       errors++;
     end
     if (ties == 0 || half_steps == 0 || quarter_moves < 10 || outliers == 0 || capped == 0 || saturated == 0) begin
