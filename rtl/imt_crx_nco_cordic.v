@@ -30,76 +30,85 @@ module imt_crx_nco_cordic (
   reg               cordic_busy_q;
   reg               cordic_add_q;
   reg  [ITER_W-1:0] cordic_iter_q;
-  reg  [  IN_W-1:0] cordic_re_q;
-  reg  [  IN_W-1:0] cordic_im_q;
+  reg  [     W-1:0] cordic_start_x_q;
+  reg  [     W-1:0] cordic_start_y_q;
+  reg  [   Z_W-1:0] cordic_start_z_q;
   reg  [     W-1:0] cordic_x_q;
   reg  [     W-1:0] cordic_y_q;
   reg  [   Z_W-1:0] cordic_z_q;
-  reg  [     W-1:0] cordic_x_shift_q;
-  reg  [     W-1:0] cordic_y_shift_q;
-  reg  [   Z_W-1:0] cordic_step_q;
+  reg  [     W-1:0] cordic_x_step_q;
+  reg  [     W-1:0] cordic_y_step_q;
+  reg  [   Z_W-1:0] cordic_z_step_q;
   wire [     W-1:0] cordic_re_ext;
   wire [     W-1:0] cordic_im_ext;
+  wire [     W-1:0] cordic_x_shift;
+  wire [     W-1:0] cordic_y_shift;
+  wire [   Z_W-1:0] cordic_angle_step;
 
-  assign cordic_re_ext = {{(W - IN_W) {cordic_re_q[IN_W-1]}}, cordic_re_q};
-  assign cordic_im_ext = {{(W - IN_W) {cordic_im_q[IN_W-1]}}, cordic_im_q};
+  assign cordic_re_ext = {{(W - IN_W) {start_re[IN_W-1]}}, start_re};
+  assign cordic_im_ext = {{(W - IN_W) {start_im[IN_W-1]}}, start_im};
+  assign cordic_x_shift = $signed(cordic_x_q) >>> cordic_iter_q;
+  assign cordic_y_shift = $signed(cordic_y_q) >>> cordic_iter_q;
+  assign cordic_angle_step = {
+    {(Z_W - CRX_ATAN_W) {1'b0}}, CRX_ATAN_TABLE[cordic_iter_q*CRX_ATAN_W+:CRX_ATAN_W]
+  };
 
-  // Capture the sum, pre-rotate it into the right half plane, then iterate. Each iteration
-  // shifts in one cycle and adds in the next, so no cycle holds both.
+  // Capture the sum turned into the right half plane, then iterate. Each iteration forms its
+  // signed steps in one cycle and adds them in the next, so no cycle holds both.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_loaded_q  <= 1'b0;
       cordic_busy_q    <= 1'b0;
       cordic_add_q     <= 1'b0;
       cordic_iter_q    <= {ITER_W{1'b0}};
-      cordic_re_q      <= {IN_W{1'b0}};
-      cordic_im_q      <= {IN_W{1'b0}};
+      cordic_start_x_q <= {W{1'b0}};
+      cordic_start_y_q <= {W{1'b0}};
+      cordic_start_z_q <= {Z_W{1'b0}};
       cordic_x_q       <= {W{1'b0}};
       cordic_y_q       <= {W{1'b0}};
       cordic_z_q       <= {Z_W{1'b0}};
-      cordic_x_shift_q <= {W{1'b0}};
-      cordic_y_shift_q <= {W{1'b0}};
-      cordic_step_q    <= {Z_W{1'b0}};
+      cordic_x_step_q  <= {W{1'b0}};
+      cordic_y_step_q  <= {W{1'b0}};
+      cordic_z_step_q  <= {Z_W{1'b0}};
       done             <= 1'b0;
       los              <= 1'b0;
     end else begin
       done <= 1'b0;
       cordic_loaded_q <= start;
       if (start) begin
-        cordic_re_q <= start_re;
-        cordic_im_q <= start_im;
-        los         <= start_los;
+        los <= start_los;
+        if (!start_re[IN_W-1]) begin
+          cordic_start_x_q <= cordic_re_ext;
+          cordic_start_y_q <= cordic_im_ext;
+          cordic_start_z_q <= {Z_W{1'b0}};
+        end else begin
+          cordic_start_x_q <= -cordic_re_ext;
+          cordic_start_y_q <= -cordic_im_ext;
+          cordic_start_z_q <= start_im[IN_W-1] ? -HALF_TURN : HALF_TURN;
+        end
       end
       if (cordic_loaded_q) begin
         cordic_busy_q <= 1'b1;
         cordic_add_q  <= 1'b0;
         cordic_iter_q <= {ITER_W{1'b0}};
-        if (!cordic_re_q[IN_W-1]) begin
-          cordic_x_q <= cordic_re_ext;
-          cordic_y_q <= cordic_im_ext;
-          cordic_z_q <= {Z_W{1'b0}};
-        end else begin
-          cordic_x_q <= -cordic_re_ext;
-          cordic_y_q <= -cordic_im_ext;
-          cordic_z_q <= cordic_im_q[IN_W-1] ? -HALF_TURN : HALF_TURN;
-        end
+        cordic_x_q    <= cordic_start_x_q;
+        cordic_y_q    <= cordic_start_y_q;
+        cordic_z_q    <= cordic_start_z_q;
       end else if (cordic_busy_q && !cordic_add_q) begin
-        cordic_x_shift_q <= $signed(cordic_x_q) >>> cordic_iter_q;
-        cordic_y_shift_q <= $signed(cordic_y_q) >>> cordic_iter_q;
-        cordic_step_q <= {
-          {(Z_W - CRX_ATAN_W) {1'b0}}, CRX_ATAN_TABLE[cordic_iter_q*CRX_ATAN_W+:CRX_ATAN_W]
-        };
+        if (!cordic_y_q[W-1]) begin
+          cordic_x_step_q <= cordic_y_shift;
+          cordic_y_step_q <= -cordic_x_shift;
+          cordic_z_step_q <= cordic_angle_step;
+        end else begin
+          cordic_x_step_q <= -cordic_y_shift;
+          cordic_y_step_q <= cordic_x_shift;
+          cordic_z_step_q <= -cordic_angle_step;
+        end
         cordic_add_q <= 1'b1;
       end else if (cordic_busy_q) begin
-        if (!cordic_y_q[W-1]) begin
-          cordic_x_q <= cordic_x_q + cordic_y_shift_q;
-          cordic_y_q <= cordic_y_q - cordic_x_shift_q;
-          cordic_z_q <= cordic_z_q + cordic_step_q;
-        end else begin
-          cordic_x_q <= cordic_x_q - cordic_y_shift_q;
-          cordic_y_q <= cordic_y_q + cordic_x_shift_q;
-          cordic_z_q <= cordic_z_q - cordic_step_q;
-        end
+        cordic_x_q    <= cordic_x_q + cordic_x_step_q;
+        cordic_y_q    <= cordic_y_q + cordic_y_step_q;
+        cordic_z_q    <= cordic_z_q + cordic_z_step_q;
         cordic_add_q  <= 1'b0;
         cordic_iter_q <= cordic_iter_q + 1'b1;
         if (cordic_iter_q == LAST_ITER) begin
