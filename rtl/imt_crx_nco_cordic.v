@@ -39,6 +39,7 @@ module imt_crx_nco_cordic (
   reg  [     W-1:0] cordic_x_step_q;
   reg  [     W-1:0] cordic_y_step_q;
   reg  [   Z_W-1:0] cordic_z_step_q;
+  reg               cordic_down_q;
   wire [     W-1:0] cordic_re_ext;
   wire [     W-1:0] cordic_im_ext;
   wire [     W-1:0] cordic_x_shift;
@@ -53,8 +54,8 @@ module imt_crx_nco_cordic (
     {(Z_W - CRX_ATAN_W) {1'b0}}, CRX_ATAN_TABLE[cordic_iter_q*CRX_ATAN_W+:CRX_ATAN_W]
   };
 
-  // Capture the sum turned into the right half plane, then iterate. Each iteration forms its
-  // signed steps in one cycle and adds them in the next, so no cycle holds both.
+  // Capture the sum turned into the right half plane, then iterate. Each iteration shifts in
+  // one cycle and adds or subtracts in the next, so no cycle holds both.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_loaded_q  <= 1'b0;
@@ -70,6 +71,7 @@ module imt_crx_nco_cordic (
       cordic_x_step_q  <= {W{1'b0}};
       cordic_y_step_q  <= {W{1'b0}};
       cordic_z_step_q  <= {Z_W{1'b0}};
+      cordic_down_q    <= 1'b0;
       done             <= 1'b0;
       los              <= 1'b0;
     end else begin
@@ -95,21 +97,16 @@ module imt_crx_nco_cordic (
         cordic_y_q    <= cordic_start_y_q;
         cordic_z_q    <= cordic_start_z_q;
       end else if (cordic_busy_q && !cordic_add_q) begin
-        if (!cordic_y_q[W-1]) begin
-          cordic_x_step_q <= cordic_y_shift;
-          cordic_y_step_q <= -cordic_x_shift;
-          cordic_z_step_q <= cordic_angle_step;
-        end else begin
-          cordic_x_step_q <= -cordic_y_shift;
-          cordic_y_step_q <= cordic_x_shift;
-          cordic_z_step_q <= -cordic_angle_step;
-        end
-        cordic_add_q <= 1'b1;
+        cordic_x_step_q <= cordic_x_shift;
+        cordic_y_step_q <= cordic_y_shift;
+        cordic_z_step_q <= cordic_angle_step;
+        cordic_down_q   <= cordic_y_q[W-1];
+        cordic_add_q    <= 1'b1;
       end else if (cordic_busy_q) begin
-        cordic_x_q    <= cordic_x_q + cordic_x_step_q;
-        cordic_y_q    <= cordic_y_q + cordic_y_step_q;
-        cordic_z_q    <= cordic_z_q + cordic_z_step_q;
-        cordic_add_q  <= 1'b0;
+        cordic_x_q    <= cordic_x_q + (cordic_y_step_q ^ {W{cordic_down_q}}) + {{(W - 1) {1'b0}}, cordic_down_q};
+        cordic_y_q    <= cordic_y_q + (cordic_x_step_q ^ {W{!cordic_down_q}}) + {{(W - 1) {1'b0}}, !cordic_down_q};
+        cordic_z_q    <= cordic_z_q + (cordic_z_step_q ^ {Z_W{cordic_down_q}}) + {{(Z_W - 1) {1'b0}}, cordic_down_q};
+        cordic_add_q <= 1'b0;
         cordic_iter_q <= cordic_iter_q + 1'b1;
         if (cordic_iter_q == LAST_ITER) begin
           cordic_busy_q <= 1'b0;
