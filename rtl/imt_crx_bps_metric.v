@@ -1,12 +1,12 @@
 // Phase search metric of one polarization
 
 module imt_crx_bps_metric (
-    input  wire         clk,
-    input  wire         valid_s1,
-    input  wire [377:0] reduced_s1,
-    input  wire         valid_s2,
-    input  wire         valid_s3,
-    output reg  [447:0] word_sum_s4
+    input  wire          clk,
+    input  wire          valid_s1,
+    input  wire [1511:0] reduced_s1,
+    input  wire          valid_s2,
+    input  wire          valid_s3,
+    output reg  [ 447:0] word_sum_s4
 );
 
   `include "imt_crx_params.vh"
@@ -24,6 +24,8 @@ module imt_crx_bps_metric (
   localparam integer METRIC_W = CRX_BPS_METRIC_W;
   localparam integer PART_W = CRX_BPS_PART_W;
   localparam integer WORD_W = CRX_BPS_WORD_W;
+  localparam integer RED_W = SYMS * 2 * IN_W;
+  localparam integer GROUP_PHASES = 8;
   localparam integer GROUPS = 3;
   localparam integer GROUP_SYMS = 7;
   localparam integer SQ_W = 2 * DIST_W;
@@ -94,8 +96,8 @@ module imt_crx_bps_metric (
         cosine = {1'b0, CRX_BPS_COS_TABLE[phase*ROT_W+:ROT_W]};
         sine   = {CRX_BPS_SIN_TABLE[phase*ROT_W+ROT_W-1], CRX_BPS_SIN_TABLE[phase*ROT_W+:ROT_W]};
         for (sym = 0; sym < SYMS; sym = sym + 1) begin
-          part_re = reduced_s1[sym*2*IN_W+:IN_W];
-          part_im = reduced_s1[sym*2*IN_W+IN_W+:IN_W];
+          part_re = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+:IN_W];
+          part_im = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+IN_W+:IN_W];
           rotated_re = rotate(part_re, part_im, cosine, sine);
           rotated_im = rotate(part_im, -part_re, cosine, sine);
           bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+:DIST_W] <= distance(rotated_re);
