@@ -32,6 +32,7 @@ module imt_crx_nco_fd (
   reg     [ LAST_STAGE:1] fd_valid_q;
   reg     [CRX_TAG_W-1:0] fd_tag_q       [1:LAST_STAGE];
   reg     [ LAST_STAGE:1] fd_los_q;
+  reg     [ LAST_STAGE:1] fd_first_q;
   wire    [PAIRS*G_W-1:0] fd_g_re_f7;
   wire    [PAIRS*G_W-1:0] fd_g_im_f7;
   reg     [ 4*PART_W-1:0] fd_part_re_f8;
@@ -59,13 +60,15 @@ module imt_crx_nco_fd (
 
   always @(posedge clk) begin
     if (nco_valid) begin
-      fd_tag_q[1] <= nco_tag;
-      fd_los_q[1] <= nco_los;
+      fd_tag_q[1]   <= nco_tag;
+      fd_los_q[1]   <= nco_los;
+      fd_first_q[1] <= nco_tag[5:0] == 6'd0;
     end
     for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
       if (fd_valid_q[stage-1]) begin
-        fd_tag_q[stage] <= fd_tag_q[stage-1];
-        fd_los_q[stage] <= fd_los_q[stage-1];
+        fd_tag_q[stage]   <= fd_tag_q[stage-1];
+        fd_los_q[stage]   <= fd_los_q[stage-1];
+        fd_first_q[stage] <= fd_first_q[stage-1];
       end
     end
   end
@@ -140,15 +143,9 @@ module imt_crx_nco_fd (
       fd_acc_im  <= {ACC_W{1'b0}};
       fd_acc_los <= 1'b0;
     end else if (fd_valid_q[LAST_STAGE]) begin
-      if (fd_tag_q[LAST_STAGE][5:0] == 6'd0) begin
-        fd_acc_re  <= fd_word_re_ext;
-        fd_acc_im  <= fd_word_im_ext;
-        fd_acc_los <= fd_los_q[LAST_STAGE];
-      end else begin
-        fd_acc_re  <= fd_acc_re + fd_word_re_ext;
-        fd_acc_im  <= fd_acc_im + fd_word_im_ext;
-        fd_acc_los <= fd_acc_los | fd_los_q[LAST_STAGE];
-      end
+      fd_acc_re  <= ({ACC_W{!fd_first_q[LAST_STAGE]}} & fd_acc_re) + fd_word_re_ext;
+      fd_acc_im  <= ({ACC_W{!fd_first_q[LAST_STAGE]}} & fd_acc_im) + fd_word_im_ext;
+      fd_acc_los <= (!fd_first_q[LAST_STAGE] && fd_acc_los) || fd_los_q[LAST_STAGE];
     end
   end
 
