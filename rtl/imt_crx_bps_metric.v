@@ -22,12 +22,9 @@ module imt_crx_bps_metric (
   localparam integer V_W = CRX_BPS_V_W;
   localparam integer DIST_W = CRX_BPS_DIST_W;
   localparam integer METRIC_W = CRX_BPS_METRIC_W;
-  localparam integer PART_W = CRX_BPS_PART_W;
   localparam integer WORD_W = CRX_BPS_WORD_W;
   localparam integer RED_W = SYMS * 2 * IN_W;
   localparam integer GROUP_PHASES = 8;
-  localparam integer GROUPS = 3;
-  localparam integer GROUP_SYMS = 7;
   localparam integer SQ_W = 2 * DIST_W;
   localparam signed [PROD_W-1:0] ROUND_HALF = 1 << (CRX_BPS_ROT_SHIFT - 1);
   localparam integer OUTER_LVL_INT = 3 * CRX_BPS_LVL;
@@ -79,52 +76,43 @@ module imt_crx_bps_metric (
     end
   endfunction
 
-  reg [PHASES*SYMS*2*DIST_W-1:0] bps_dist_s2;
-  reg [PHASES*GROUPS*PART_W-1:0] bps_part_s3;
+  reg [   PHASES*SYMS*2*V_W-1:0] bps_rot_s2;
+  reg [PHASES*SYMS*METRIC_W-1:0] bps_metric_s3;
 
   integer phase;
   integer sym;
-  integer group;
 
-  // Distances for every symbol and test phase
+  // Rotate every symbol by every test phase
   always @(posedge clk) begin
     if (valid_s1) begin
       for (phase = 0; phase < PHASES; phase = phase + 1) begin : rotation
         reg signed [ROT_W:0] cosine, sine;
         reg signed [IN_W-1:0] part_re, part_im;
-        reg signed [V_W-1:0] rotated_re, rotated_im;
         cosine = {1'b0, CRX_BPS_COS_TABLE[phase*ROT_W+:ROT_W]};
         sine   = {CRX_BPS_SIN_TABLE[phase*ROT_W+ROT_W-1], CRX_BPS_SIN_TABLE[phase*ROT_W+:ROT_W]};
         for (sym = 0; sym < SYMS; sym = sym + 1) begin
           part_re = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+:IN_W];
           part_im = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+IN_W+:IN_W];
-          rotated_re = rotate(part_re, part_im, cosine, sine);
-          rotated_im = rotate(part_im, -part_re, cosine, sine);
-          bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+:DIST_W] <= distance(rotated_re);
-          bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+DIST_W+:DIST_W] <= distance(rotated_im);
+          bps_rot_s2[(phase*SYMS+sym)*2*V_W+:V_W] <= rotate(part_re, part_im, cosine, sine);
+          bps_rot_s2[(phase*SYMS+sym)*2*V_W+V_W+:V_W] <= rotate(part_im, -part_re, cosine, sine);
         end
       end
     end
   end
 
-  // Capped squared distances, summed in groups of seven symbols
+  // Capped squared distance to the nearest point
   always @(posedge clk) begin
     if (valid_s2) begin
       for (phase = 0; phase < PHASES; phase = phase + 1) begin
-        for (group = 0; group < GROUPS; group = group + 1) begin : square
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin : square
           reg [DIST_W-1:0] dist_re, dist_im;
           reg [SQ_W:0] metric;
-          reg [PART_W-1:0] sum;
-          sum = {PART_W{1'b0}};
-          for (sym = group * GROUP_SYMS; sym < (group + 1) * GROUP_SYMS; sym = sym + 1) begin
-            dist_re = bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+:DIST_W];
-            dist_im = bps_dist_s2[(phase*SYMS+sym)*2*DIST_W+DIST_W+:DIST_W];
-            metric = {{(DIST_W + 1) {1'b0}}, dist_re} * {{(DIST_W + 1) {1'b0}}, dist_re}
-                + {{(DIST_W + 1) {1'b0}}, dist_im} * {{(DIST_W + 1) {1'b0}}, dist_im};
-            if (metric > CAP) metric = CAP;
-            sum = sum + {{(PART_W - METRIC_W) {1'b0}}, metric[METRIC_W-1:0]};
-          end
-          bps_part_s3[(phase*GROUPS+group)*PART_W+:PART_W] <= sum;
+          dist_re = distance(bps_rot_s2[(phase*SYMS+sym)*2*V_W+:V_W]);
+          dist_im = distance(bps_rot_s2[(phase*SYMS+sym)*2*V_W+V_W+:V_W]);
+          metric = {{(DIST_W + 1) {1'b0}}, dist_re} * {{(DIST_W + 1) {1'b0}}, dist_re}
+              + {{(DIST_W + 1) {1'b0}}, dist_im} * {{(DIST_W + 1) {1'b0}}, dist_im};
+          if (metric > CAP) metric = CAP;
+          bps_metric_s3[(phase*SYMS+sym)*METRIC_W+:METRIC_W] <= metric[METRIC_W-1:0];
         end
       end
     end
@@ -136,8 +124,8 @@ module imt_crx_bps_metric (
       for (phase = 0; phase < PHASES; phase = phase + 1) begin : word
         reg [WORD_W-1:0] sum;
         sum = {WORD_W{1'b0}};
-        for (group = 0; group < GROUPS; group = group + 1) begin
-          sum = sum + {{(WORD_W - PART_W) {1'b0}}, bps_part_s3[(phase*GROUPS+group)*PART_W+:PART_W]};
+        for (sym = 0; sym < SYMS; sym = sym + 1) begin
+          sum = sum + {{(WORD_W - METRIC_W) {1'b0}}, bps_metric_s3[(phase*SYMS+sym)*METRIC_W+:METRIC_W]};
         end
         word_sum_s4[phase*WORD_W+:WORD_W] <= sum;
       end

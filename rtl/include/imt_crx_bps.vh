@@ -14,7 +14,6 @@ localparam integer CRX_BPS_DIST_MAX   = 23;
 localparam integer CRX_BPS_DIST_W     = 5;
 localparam integer CRX_BPS_CAP        = 511;
 localparam integer CRX_BPS_METRIC_W   = 9;
-localparam integer CRX_BPS_PART_W     = 12;
 localparam integer CRX_BPS_WORD_W     = 14;
 localparam integer CRX_BPS_WIN_W      = 16;
 localparam integer CRX_BPS_MEAN_W     = 18;
