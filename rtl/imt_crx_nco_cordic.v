@@ -25,6 +25,7 @@ module imt_crx_nco_cordic (
   localparam integer LAST_ITER_INT = CRX_CORDIC_ITERS - 1;
   localparam [ITER_W-1:0] LAST_ITER = LAST_ITER_INT[ITER_W-1:0];
   localparam [Z_W-1:0] HALF_TURN = 1 << (CRX_ANGLE_W - 1);
+  localparam integer LOW = 18;
 
   reg               cordic_loaded_q;
   reg               cordic_busy_q;
@@ -36,26 +37,34 @@ module imt_crx_nco_cordic (
   reg  [     W-1:0] cordic_x_q;
   reg  [     W-1:0] cordic_y_q;
   reg  [   Z_W-1:0] cordic_z_q;
-  reg  [     W-1:0] cordic_x_step_q;
-  reg  [     W-1:0] cordic_y_step_q;
-  reg  [   Z_W-1:0] cordic_z_step_q;
-  reg               cordic_down_q;
+  reg  [   LOW-1:0] cordic_x_low_q;
+  reg  [   LOW-1:0] cordic_y_low_q;
+  reg               cordic_x_carry_q;
+  reg               cordic_y_carry_q;
+  reg  [ W-LOW-1:0] cordic_x_high_q;
+  reg  [ W-LOW-1:0] cordic_y_high_q;
   wire [     W-1:0] cordic_re_ext;
   wire [     W-1:0] cordic_im_ext;
   wire [     W-1:0] cordic_x_shift;
   wire [     W-1:0] cordic_y_shift;
   wire [   Z_W-1:0] cordic_angle_step;
+  wire              cordic_down;
+  wire [     W-1:0] cordic_x_operand;
+  wire [     W-1:0] cordic_y_operand;
 
   assign cordic_re_ext = {{(W - IN_W) {start_re[IN_W-1]}}, start_re};
   assign cordic_im_ext = {{(W - IN_W) {start_im[IN_W-1]}}, start_im};
   assign cordic_x_shift = $signed(cordic_x_q) >>> cordic_iter_q;
+  assign cordic_down = cordic_y_q[W-1];
+  assign cordic_x_operand = cordic_y_shift ^ {W{cordic_down}};
+  assign cordic_y_operand = cordic_x_shift ^ {W{!cordic_down}};
   assign cordic_y_shift = $signed(cordic_y_q) >>> cordic_iter_q;
   assign cordic_angle_step = {
     {(Z_W - CRX_ATAN_W) {1'b0}}, CRX_ATAN_TABLE[cordic_iter_q*CRX_ATAN_W+:CRX_ATAN_W]
   };
 
-  // Capture the sum turned into the right half plane, then iterate. Each iteration shifts in
-  // one cycle and adds or subtracts in the next, so no cycle holds both.
+  // Capture the sum turned into the right half plane, then iterate. Each iteration takes two
+  // cycles: the shift and the low half of each sum, then the high half with the carry.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_loaded_q  <= 1'b0;
@@ -68,10 +77,12 @@ module imt_crx_nco_cordic (
       cordic_x_q       <= {W{1'b0}};
       cordic_y_q       <= {W{1'b0}};
       cordic_z_q       <= {Z_W{1'b0}};
-      cordic_x_step_q  <= {W{1'b0}};
-      cordic_y_step_q  <= {W{1'b0}};
-      cordic_z_step_q  <= {Z_W{1'b0}};
-      cordic_down_q    <= 1'b0;
+      cordic_x_low_q   <= {LOW{1'b0}};
+      cordic_y_low_q   <= {LOW{1'b0}};
+      cordic_x_carry_q <= 1'b0;
+      cordic_y_carry_q <= 1'b0;
+      cordic_x_high_q  <= {(W - LOW) {1'b0}};
+      cordic_y_high_q  <= {(W - LOW) {1'b0}};
       done             <= 1'b0;
       los              <= 1'b0;
     end else begin
@@ -97,15 +108,24 @@ module imt_crx_nco_cordic (
         cordic_y_q    <= cordic_start_y_q;
         cordic_z_q    <= cordic_start_z_q;
       end else if (cordic_busy_q && !cordic_add_q) begin
-        cordic_x_step_q <= cordic_x_shift;
-        cordic_y_step_q <= cordic_y_shift;
-        cordic_z_step_q <= cordic_angle_step;
-        cordic_down_q   <= cordic_y_q[W-1];
-        cordic_add_q    <= 1'b1;
+        {cordic_x_carry_q, cordic_x_low_q} <= cordic_x_q[LOW-1:0] + cordic_x_operand[LOW-1:0]
+            + {{(LOW - 1) {1'b0}}, cordic_down};
+        {cordic_y_carry_q, cordic_y_low_q} <= cordic_y_q[LOW-1:0] + cordic_y_operand[LOW-1:0]
+            + {{(LOW - 1) {1'b0}}, !cordic_down};
+        cordic_x_high_q <= cordic_x_operand[W-1:LOW];
+        cordic_y_high_q <= cordic_y_operand[W-1:LOW];
+        cordic_z_q <= cordic_z_q + (cordic_angle_step ^ {Z_W{cordic_down}})
+            + {{(Z_W - 1) {1'b0}}, cordic_down};
+        cordic_add_q <= 1'b1;
       end else if (cordic_busy_q) begin
-        cordic_x_q    <= cordic_x_q + (cordic_y_step_q ^ {W{cordic_down_q}}) + {{(W - 1) {1'b0}}, cordic_down_q};
-        cordic_y_q    <= cordic_y_q + (cordic_x_step_q ^ {W{!cordic_down_q}}) + {{(W - 1) {1'b0}}, !cordic_down_q};
-        cordic_z_q    <= cordic_z_q + (cordic_z_step_q ^ {Z_W{cordic_down_q}}) + {{(Z_W - 1) {1'b0}}, cordic_down_q};
+        cordic_x_q <= {
+          cordic_x_q[W-1:LOW] + cordic_x_high_q + {{(W - LOW - 1) {1'b0}}, cordic_x_carry_q},
+          cordic_x_low_q
+        };
+        cordic_y_q <= {
+          cordic_y_q[W-1:LOW] + cordic_y_high_q + {{(W - LOW - 1) {1'b0}}, cordic_y_carry_q},
+          cordic_y_low_q
+        };
         cordic_add_q <= 1'b0;
         cordic_iter_q <= cordic_iter_q + 1'b1;
         if (cordic_iter_q == LAST_ITER) begin
