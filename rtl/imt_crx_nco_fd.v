@@ -27,10 +27,11 @@ module imt_crx_nco_fd (
   localparam integer WORD_W = G_W + 4;
   localparam integer ACC_W = CRX_FD_ACC_W;
   localparam integer LAST_STAGE = 9;
+  localparam integer HALF_W = ACC_W / 2;
   localparam [5:0] LAST_OF_INTERVAL = 6'd63;
 
   reg     [ LAST_STAGE:1] fd_valid_q;
-  reg     [CRX_TAG_W-1:0] fd_tag_q       [1:LAST_STAGE];
+  reg     [CRX_TAG_W-1:0] fd_tag_q          [1:LAST_STAGE];
   reg     [ LAST_STAGE:1] fd_los_q;
   reg     [ LAST_STAGE:1] fd_first_q;
   wire    [PAIRS*G_W-1:0] fd_g_re_f7;
@@ -41,9 +42,23 @@ module imt_crx_nco_fd (
   reg     [   WORD_W-1:0] fd_word_im_f9;
   wire    [    ACC_W-1:0] fd_word_re_ext;
   wire    [    ACC_W-1:0] fd_word_im_ext;
-  reg     [    ACC_W-1:0] fd_acc_re;
-  reg     [    ACC_W-1:0] fd_acc_im;
+  reg                     fd_acc_valid_q;
+  reg                     fd_acc_last_q;
+  reg                     fd_acc_first_q;
+  reg     [   HALF_W-1:0] fd_acc_re_lo;
+  reg     [   HALF_W-1:0] fd_acc_im_lo;
+  reg                     fd_acc_re_carry;
+  reg                     fd_acc_im_carry;
+  reg     [   HALF_W-1:0] fd_acc_re_hi;
+  reg     [   HALF_W-1:0] fd_acc_im_hi;
+  reg     [   HALF_W-1:0] fd_word_re_hi;
+  reg     [   HALF_W-1:0] fd_word_im_hi;
   reg                     fd_acc_los;
+  reg     [    ACC_W-1:0] fd_sum_re_q;
+  reg     [    ACC_W-1:0] fd_sum_im_q;
+  reg                     fd_sum_los_q;
+  wire    [   HALF_W-1:0] fd_acc_re_hi_next;
+  wire    [   HALF_W-1:0] fd_acc_im_hi_next;
 
   integer                 pair;
   integer                 part;
@@ -136,30 +151,60 @@ module imt_crx_nco_fd (
   assign fd_word_re_ext = {{(ACC_W - WORD_W) {fd_word_re_f9[WORD_W-1]}}, fd_word_re_f9};
   assign fd_word_im_ext = {{(ACC_W - WORD_W) {fd_word_im_f9[WORD_W-1]}}, fd_word_im_f9};
 
-  // Accumulate the interval; 1,024 terms of at most 2,097,024 stay within 32 bits
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fd_acc_re  <= {ACC_W{1'b0}};
-      fd_acc_im  <= {ACC_W{1'b0}};
-      fd_acc_los <= 1'b0;
-    end else if (fd_valid_q[LAST_STAGE]) begin
-      fd_acc_re  <= ({ACC_W{!fd_first_q[LAST_STAGE]}} & fd_acc_re) + fd_word_re_ext;
-      fd_acc_im  <= ({ACC_W{!fd_first_q[LAST_STAGE]}} & fd_acc_im) + fd_word_im_ext;
-      fd_acc_los <= (!fd_first_q[LAST_STAGE] && fd_acc_los) || fd_los_q[LAST_STAGE];
-    end
-  end
+  assign fd_acc_re_hi_next = ({HALF_W{!fd_acc_first_q}} & fd_acc_re_hi) + fd_word_re_hi
+      + {{(HALF_W - 1) {1'b0}}, fd_acc_re_carry};
+  assign fd_acc_im_hi_next = ({HALF_W{!fd_acc_first_q}} & fd_acc_im_hi) + fd_word_im_hi
+      + {{(HALF_W - 1) {1'b0}}, fd_acc_im_carry};
 
-  // Hand over a finished interval
+  // Accumulate the interval; 1,024 terms of at most 2,097,024 stay within 32 bits. The low
+  // half adds in the first cycle and the high half, with its carry, in the next.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fd_done <= 1'b0;
+      fd_acc_valid_q  <= 1'b0;
+      fd_acc_last_q   <= 1'b0;
+      fd_acc_first_q  <= 1'b0;
+      fd_acc_re_lo    <= {HALF_W{1'b0}};
+      fd_acc_im_lo    <= {HALF_W{1'b0}};
+      fd_acc_re_carry <= 1'b0;
+      fd_acc_im_carry <= 1'b0;
+      fd_acc_re_hi    <= {HALF_W{1'b0}};
+      fd_acc_im_hi    <= {HALF_W{1'b0}};
+      fd_word_re_hi   <= {HALF_W{1'b0}};
+      fd_word_im_hi   <= {HALF_W{1'b0}};
+      fd_acc_los      <= 1'b0;
+      fd_sum_re_q     <= {ACC_W{1'b0}};
+      fd_sum_im_q     <= {ACC_W{1'b0}};
+      fd_sum_los_q    <= 1'b0;
+      fd_done         <= 1'b0;
     end else begin
-      fd_done <= fd_valid_q[LAST_STAGE] && fd_tag_q[LAST_STAGE][5:0] == LAST_OF_INTERVAL;
+      fd_acc_valid_q <= fd_valid_q[LAST_STAGE];
+      fd_done        <= fd_acc_valid_q && fd_acc_last_q;
+      if (fd_valid_q[LAST_STAGE]) begin
+        {fd_acc_re_carry, fd_acc_re_lo} <= {1'b0, {HALF_W{!fd_first_q[LAST_STAGE]}} & fd_acc_re_lo}
+            + {1'b0, fd_word_re_ext[HALF_W-1:0]};
+        {fd_acc_im_carry, fd_acc_im_lo} <= {1'b0, {HALF_W{!fd_first_q[LAST_STAGE]}} & fd_acc_im_lo}
+            + {1'b0, fd_word_im_ext[HALF_W-1:0]};
+        fd_word_re_hi <= fd_word_re_ext[ACC_W-1:HALF_W];
+        fd_word_im_hi <= fd_word_im_ext[ACC_W-1:HALF_W];
+        fd_acc_first_q <= fd_first_q[LAST_STAGE];
+        fd_acc_last_q <= fd_tag_q[LAST_STAGE][5:0] == LAST_OF_INTERVAL;
+        fd_acc_los <= (!fd_first_q[LAST_STAGE] && fd_acc_los) || fd_los_q[LAST_STAGE];
+      end
+      if (fd_acc_valid_q) begin
+        fd_acc_re_hi <= fd_acc_re_hi_next;
+        fd_acc_im_hi <= fd_acc_im_hi_next;
+      end
+      // Keep the finished sum, since the next interval's low half may already be in
+      if (fd_acc_valid_q && fd_acc_last_q) begin
+        fd_sum_re_q  <= {fd_acc_re_hi_next, fd_acc_re_lo};
+        fd_sum_im_q  <= {fd_acc_im_hi_next, fd_acc_im_lo};
+        fd_sum_los_q <= fd_acc_los;
+      end
     end
   end
 
-  assign fd_sum_re = fd_acc_re;
-  assign fd_sum_im = fd_acc_im;
-  assign fd_los = fd_acc_los;
+  assign fd_sum_re = fd_sum_re_q;
+  assign fd_sum_im = fd_sum_im_q;
+  assign fd_los = fd_sum_los_q;
 
 endmodule
