@@ -58,12 +58,14 @@ is first reduced to a quarter:
 .. code-block:: text
 
     r = rnd(z, 2)                                   per part, -128..128
-    v_r = rnd(r_r C[b] + r_i Sn[b], 6)
-    v_i = rnd(r_i C[b] - r_r Sn[b], 6)
+    v_r = (r_r C[b] + r_i Sn[b] + 32) >>> 6
+    v_i = (r_i C[b] - r_r Sn[b] + 32) >>> 6
     C[b]  = round(128 cos(2 pi (b - 16) / 128))
     Sn[b] = round(128 sin(2 pi (b - 16) / 128))
 
-with the table rounded halves away from zero. v is z rotated by
+with the table rounded halves away from zero. The rotated parts v are
+rounded halves up (``>>>`` is the arithmetic shift), so that the rounding
+constant joins the adder tree of the products. v is z rotated by
 exp(-i 2 pi (b-16) / 128) in units of half a symbol step, so the levels
 +-L and +-3L are +-16 and +-48. Each part is compared with its nearest
 level by the decision rule of the receiver (48 at 32 or more, 16 from 0 to
@@ -208,7 +210,7 @@ The phase search rotates 1,344 symbols by constants every cycle (21
 symbols, 2 polarizations, 32 test phases). The quarter-size input (9 bits)
 and the half-step output resolution keep each rotation to two 9-bit
 constant products per part, and the clamp of the distance to 23 keeps each
-square to 5 bits. Four copies of the reduced input each feed eight test
+square to 5 bits. Eight copies of the reduced input each feed four test
 phases, to limit the fanout of the input register. The receiver's plan estimates that 32 test phases and one
 phase per word leave about 2.35 degrees rms at a 200 kHz linewidth, 0.16 dB
 of the 0.5 dB implementation penalty. That share, and the cost of the

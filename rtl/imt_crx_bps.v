@@ -32,8 +32,8 @@ module imt_crx_bps (
   localparam integer FLAG_W = CRX_WFLAG_W;
   localparam integer IDX_W = CRX_BPS_IDX_W;
   localparam integer SUMS_W = CRX_BPS_PHASES * CRX_BPS_WORD_W;
-  // Each copy of the metric input feeds a quarter of the test phases, to limit the fanout
-  localparam integer COPIES = 4;
+  // Each copy of the metric input feeds four of the test phases, to limit the fanout
+  localparam integer COPIES = 8;
 
   // Reduce one part to a quarter, rounding half away from zero
   function [IN_W-1:0] reduce;
@@ -212,20 +212,38 @@ module imt_crx_bps (
 
   // Metrics of both polarizations
   imt_crx_bps_metric u_metric_x (
-      .clk        (clk),
-      .valid_s1   (bps_valid_s1),
-      .reduced_s1 ({bps_red_x_s1[3], bps_red_x_s1[2], bps_red_x_s1[1], bps_red_x_s1[0]}),
-      .valid_s2   (bps_valid_s2),
-      .valid_s3   (bps_valid_s3),
+      .clk(clk),
+      .valid_s1(bps_valid_s1),
+      .reduced_s1({
+        bps_red_x_s1[7],
+        bps_red_x_s1[6],
+        bps_red_x_s1[5],
+        bps_red_x_s1[4],
+        bps_red_x_s1[3],
+        bps_red_x_s1[2],
+        bps_red_x_s1[1],
+        bps_red_x_s1[0]
+      }),
+      .valid_s2(bps_valid_s2),
+      .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_x_s4)
   );
 
   imt_crx_bps_metric u_metric_y (
-      .clk        (clk),
-      .valid_s1   (bps_valid_s1),
-      .reduced_s1 ({bps_red_y_s1[3], bps_red_y_s1[2], bps_red_y_s1[1], bps_red_y_s1[0]}),
-      .valid_s2   (bps_valid_s2),
-      .valid_s3   (bps_valid_s3),
+      .clk(clk),
+      .valid_s1(bps_valid_s1),
+      .reduced_s1({
+        bps_red_y_s1[7],
+        bps_red_y_s1[6],
+        bps_red_y_s1[5],
+        bps_red_y_s1[4],
+        bps_red_y_s1[3],
+        bps_red_y_s1[2],
+        bps_red_y_s1[1],
+        bps_red_y_s1[0]
+      }),
+      .valid_s2(bps_valid_s2),
+      .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_y_s4)
   );
 

@@ -3,7 +3,7 @@
 module imt_crx_bps_metric (
     input  wire          clk,
     input  wire          valid_s1,
-    input  wire [1511:0] reduced_s1,
+    input  wire [3023:0] reduced_s1,
     input  wire          valid_s2,
     input  wire          valid_s3,
     output reg  [ 447:0] word_sum_s4
@@ -18,13 +18,12 @@ module imt_crx_bps_metric (
   localparam integer IN_W = CRX_BPS_IN_W;
   localparam integer ROT_W = CRX_BPS_ROT_W;
   localparam integer PROD_W = IN_W + ROT_W + 1;
-  localparam integer ROUNDED_W = PROD_W - CRX_BPS_ROT_SHIFT;
   localparam integer V_W = CRX_BPS_V_W;
   localparam integer DIST_W = CRX_BPS_DIST_W;
   localparam integer METRIC_W = CRX_BPS_METRIC_W;
   localparam integer WORD_W = CRX_BPS_WORD_W;
   localparam integer RED_W = SYMS * 2 * IN_W;
-  localparam integer GROUP_PHASES = 8;
+  localparam integer GROUP_PHASES = 4;
   localparam integer SQ_W = 2 * DIST_W;
   localparam signed [PROD_W-1:0] ROUND_HALF = 1 << (CRX_BPS_ROT_SHIFT - 1);
   localparam integer OUTER_LVL_INT = 3 * CRX_BPS_LVL;
@@ -36,23 +35,20 @@ module imt_crx_bps_metric (
   localparam signed [V_W-1:0] OUTER_END = OUTER_END_INT[V_W-1:0];
   localparam [SQ_W:0] CAP = CRX_BPS_CAP[SQ_W:0];
 
-  // Rotate one part by a test phase and round to half steps
+  // Rotate one part by a test phase and round to half steps, halves up, so that the rounding
+  // constant joins the products' adder tree
   function signed [V_W-1:0] rotate;
     input signed [IN_W-1:0] first;
     input signed [IN_W-1:0] second;
     input signed [ROT_W:0] first_coef;
     input signed [ROT_W:0] second_coef;
-    reg signed [PROD_W-1:0] sum;
     // The bits below the rounding point are dropped
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [PROD_W-1:0] biased;
-    reg signed [ROUNDED_W-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      sum = first * first_coef + second * second_coef;
-      biased = sum + ROUND_HALF - {{(PROD_W - 1) {1'b0}}, sum[PROD_W-1]};
-      rounded = biased[PROD_W-1:CRX_BPS_ROT_SHIFT];
-      rotate = rounded[V_W-1:0];
+      biased = first * first_coef + second * second_coef + ROUND_HALF;
+      rotate = biased[CRX_BPS_ROT_SHIFT+V_W-1:CRX_BPS_ROT_SHIFT];
     end
   endfunction
 
