@@ -434,10 +434,17 @@ quadrant per raw symbol. All expected values come from that stimulus:
        acquisition timeout
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
+   * - random0, random1
+     - Lane, skew, order and SLIP_CONFIRM drawn from the seed, then an event
+       every 6 to 9 words: a step on X or on both outputs, a disturbed
+       pilot, a saturated word or an outlier
 
 The test passes with more than 150,000 checks and no error. It was run with
-the simulator on seeds 1 to 5, with a random start state of each unit, and
-with Verilator (``--binary --timing --assert``). The bound checkers
+the simulator on seeds 1 to 40, with a random start state of each unit on
+two seeds, and with Verilator (``--binary --timing --assert``) on two
+seeds. Verilator's line coverage of the five RTL files in this test leaves
+two points unreached: the negation of -512, which the phase search never
+gives, and a declaration. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic

@@ -1184,6 +1184,46 @@ module tb_crx_pilot;
     check(n_lane_fail == 2 && n_lock_gain == 0, $sformatf(
           "skew3_fails: %0d lane failures and no lock", n_lane_fail));
 
+    // Random settings and events, one event every 6 to 9 words
+    for (int r = 0; r < 2; r++) begin
+      int w, kind, skew, bad_kind;
+      defaults();
+      cfg_slip_confirm = 2'($urandom_range(1, 3));
+      sc_words = 900;
+      sc_lane = $urandom_range(0, 20);
+      skew = $urandom_range(0, 4) - 2;
+      sc_delay[0] = skew < 0 ? -skew : 0;
+      sc_delay[1] = skew > 0 ? skew : 0;
+      if ($urandom_range(0, 1)) begin
+        sc_src[0] = 1;
+        sc_src[1] = 0;
+      end
+      build_tx(sc_lane);
+      w = 380;
+      while (w < sc_words - 20) begin
+        kind = $urandom_range(0, 3);
+        if (kind == 0) begin
+          word_flags[w] = 2'b10;
+        end else if (kind == 1) begin
+          word_outlier[w] = 2'($urandom_range(1, 3));
+        end else if (kind == 2) begin
+          // Kinds: 1 turned by a quarter (a slip at SLIP_CONFIRM 1), 2 off the corners, 4 inner level
+          bad_kind = $urandom_range(0, 1) ? 2 : 4;
+          if (cfg_slip_confirm != 2'd1 && $urandom_range(0, 2) == 0) bad_kind = 1;
+          add_bad_pilot($urandom_range(0, 1), w, bad_kind);
+        end else begin
+          for (int p = 0; p < 2; p++) begin
+            if (p == 0 || $urandom_range(0, 1)) add_step(p, SYMS * w + $urandom_range(0, 20), $urandom_range(1, 3));
+          end
+        end
+        b_pause_word[n_pause] = w + $urandom_range(0, 4);
+        n_pause++;
+        w += $urandom_range(6, 9);
+      end
+      run($sformatf("random%0d", r), 1'($urandom_range(0, 1)));
+      check_slips($sformatf("random%0d", r), 0);
+    end
+
     // Result
     $display("checks %0d, errors %0d", n_checks, n_errors);
     if (n_errors == 0 && n_checks >= MIN_CHECKS) $display("TEST PASSED");
