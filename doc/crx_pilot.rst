@@ -442,9 +442,9 @@ quadrant per raw symbol. All expected values come from that stimulus:
 The test passes with more than 150,000 checks and no error. It was run with
 the simulator on seeds 1 to 40, with a random start state of each unit on
 two seeds, and with Verilator (``--binary --timing --assert``) on two
-seeds. Verilator's line coverage of the five RTL files in this test leaves
-two points unreached: the negation of -512, which the phase search never
-gives, and a declaration. The bound checkers
+seeds. Verilator's line coverage of the five RTL files over seeds 1 and 2 leaves
+one line unreached: the negation of -512, which the phase search never
+gives. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic
