@@ -291,7 +291,9 @@ pair to (0, 0), and in every other release the pair holds, so after a lock
 loss the erased words are turned by the last pair of the LOCKED state. The pilot
 lane's erase bit is set if either region is erased. Then the outputs are
 swapped if the swap is set: ``pil_x`` carries equalizer output Y and
-``pil_y`` output X.
+``pil_y`` output X. Like the quadrant pair, the swap set by a sync applies
+from the next release, and a restart clears it at the end of the first
+release after its pulse.
 
 All bits of ``pil_erase`` are set if S is not LOCKED, if word w has
 ``CRX_WFLAG_LOS`` or ``CRX_WFLAG_SAT`` set or either outlier flag, or if d
