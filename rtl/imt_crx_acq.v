@@ -32,6 +32,7 @@ module imt_crx_acq (
 );
 
   `include "imt_crx_params.vh"
+  `include "imt_crx_pilot.vh"
 
   localparam integer CNT_W = 16;
   localparam integer WIN_CNT_W = 7;
@@ -41,18 +42,18 @@ module imt_crx_acq (
   localparam [CRX_ST_W-1:0] ST_LOCKED = CRX_ST_LOCKED[CRX_ST_W-1:0];
 
   // Local settings, taken at commit words
-  reg  [CNT_W-1:0] cma_words_local;
-  reg  [CNT_W-1:0] sync_timeout_local;
-  reg  [CNT_W-1:0] acq_timeout_local;
-  reg  [      3:0] loss_limit_local;
-  reg              hold_local;
+  reg [CNT_W-1:0] cma_words_local;
+  reg [CNT_W-1:0] sync_timeout_local;
+  reg [CNT_W-1:0] acq_timeout_local;
+  reg [3:0] loss_limit_local;
+  reg hold_local;
 
-  wire             cfg_take = pil_ev_valid && pil_ev_tag[5:0] == 6'd0;
-  wire             hold = cfg_take ? cfg_hold_cma : hold_local;
-  wire             restart = cfg_take && cfg_restart;
+  wire cfg_take = pil_ev_valid && pil_ev_tag[PIL_COMMIT_LOG2-1:0] == {PIL_COMMIT_LOG2{1'b0}};
+  wire hold = cfg_take ? cfg_hold_cma : hold_local;
+  wire restart = cfg_take && cfg_restart;
 
   // A failed lane search needs no action, and the tag serves the commit words only
-  wire             unused_inputs = &{1'b0, pil_ev_lane_fail, pil_ev_tag[15:6]};
+  wire unused_inputs = &{1'b0, pil_ev_lane_fail, pil_ev_tag[CRX_TAG_W-1:PIL_COMMIT_LOG2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

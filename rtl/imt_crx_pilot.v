@@ -214,7 +214,7 @@ module imt_crx_pilot (
   endgenerate
 
   // Take the settings at commit words
-  wire cfg_take = pil_rel_s1 && pil_tag_s1[5:0] == 6'd0;
+  wire cfg_take = pil_rel_s1 && pil_tag_s1[PIL_COMMIT_LOG2-1:0] == {PIL_COMMIT_LOG2{1'b0}};
   wire [7:0] margin = cfg_take ? cfg_lane_margin : margin_local;
   wire [1:0] confirm = cfg_take ? cfg_slip_confirm : confirm_local;
 

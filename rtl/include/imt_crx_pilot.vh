@@ -27,4 +27,7 @@ localparam integer PIL_DEC_DIS      = 2;
 // Fill of the delay line
 localparam integer PIL_FILL_W       = 3;
 
+// Tag bits below a commit word boundary (CRX_COMMIT_WORDS is 2^6)
+localparam integer PIL_COMMIT_LOG2  = 6;
+
 /* verilator lint_on UNUSEDPARAM */
