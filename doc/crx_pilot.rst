@@ -16,6 +16,23 @@ release. The pilots of words w+1, w+2 and w+3 are then already in the line,
 which is what lets a slip be confirmed before the words around it leave. The
 delay does not depend on any setting.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``imt_crx_pilot``
+     - Delay line, release stage, pilot reads, regions, erasures, turn,
+       swap and output register
+   * - ``imt_crx_pilot_lane``
+     - Lane power sums and the sequencer that picks the lanes, applies the
+       margin and aligns them
+   * - ``imt_crx_pilot_sync``
+     - The eight PRBS checkers of one output and its generator until sync
+   * - ``imt_crx_pilot_track``
+     - Generator, predictions, slip decisions and quadrant pair of one
+       output
+
 Constants in capitals are those of the receiver's shared constants include
 file. Equalizer outputs are called X and Y before any swap, and the released
 polarizations X and Y after it. The acquisition state S of a release is the
