@@ -196,6 +196,11 @@ module imt_crx_pilot_sync_checker (
     input logic [2:0] hit_hyp
 );
 
+  // The lock leaves the reset cleared
+  a_reset_unlocked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $rose(rst_n) |-> !locked);
+
   // The winner is a checker that reached the run, and no lower one did
   a_winner_hit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)

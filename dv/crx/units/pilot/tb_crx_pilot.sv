@@ -909,6 +909,14 @@ module tb_crx_pilot;
     end
   endtask
 
+  // Status outputs at their reset values
+  task automatic check_reset_status();
+    check(a_lane_x == 5'd0 && a_lane_y == 5'd0 && a_rot_x == 2'd0 && a_rot_y == 2'd0 && !a_poly_x
+          && !a_poly_y && !a_swap && a_skew == 2'd0 && b_lane_x == 5'd0 && !b_swap && !b_poly_y,
+          "status at its reset values");
+    check(a_state == CRX_ST_CMA && !a_locked && b_state == CRX_ST_CMA, "acquisition state CMA in reset");
+  endtask
+
   // Run one scenario, optionally after a reset in the middle of traffic
   task automatic run(input string name, input bit mid_reset = 1'b0);
     int guard;
@@ -921,6 +929,7 @@ module tb_crx_pilot;
     run_b = 1'b0;
     clear_run_state();
     repeat (4) @(posedge clk);
+    check_reset_status();
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
     if (mid_reset) begin
@@ -937,6 +946,7 @@ module tb_crx_pilot;
       clear_run_state();
       repeat (2) @(posedge clk);
       check(!a_pil_valid && !a_ev_valid && !b_pil_valid && !b_ev_valid, "no output during the reset");
+      check_reset_status();
       @(negedge clk);
       rst_n = 1'b1;
     end else begin
