@@ -420,7 +420,8 @@ quadrant per raw symbol. All expected values come from that stimulus:
 * In three scenarios the datapath reset is asserted between clock edges in
   the middle of traffic: every output is cleared before the next edge, no
   output is valid during the reset, and word 0 is sent in the first cycle
-  after it.
+  after it. Every status output is checked at its reset value during each
+  reset.
 
 .. list-table::
    :header-rows: 1
