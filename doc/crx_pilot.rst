@@ -69,6 +69,12 @@ gap-free input. ``pil_valid`` is high in cycle t+2 with released word w.
 The first four words after the datapath reset release nothing. Every later
 word releases exactly one word, in order.
 
+Note that the events and the feedback are combinational outputs of the
+release cycle, so the path from the delay line through the pilot decisions
+to the acquisition state closes within one cycle. Synthesis of the pilot
+unit and the acquisition unit together at 2.5 ns, slow corner, before
+layout, leaves 324 ps of slack on it.
+
 .. list-table::
    :header-rows: 1
 
@@ -139,7 +145,8 @@ power P2, the largest sum among the other 20 lanes. An output passes when
 
 ``64 * P_b > (64 + m) * P2``
 
-computed exactly, m being the margin of the local settings (below). Equal
+computed exactly, m being the margin of the local settings (below) as it
+stands at the release with n = 255. Equal
 sums therefore never pass. Let l_x and l_y be the best lanes and
 s = (l_y - l_x) mod 21.
 
@@ -167,9 +174,9 @@ s = (l_y - l_x) mod 21.
      -
      -
 
-The result is reported at the release with n = 287, 32 releases after the
+The result is reported at the release with n = 295, 40 releases after the
 last sum, after which n returns to 0 and a new search starts if S stays
-LANE. The release with n = 287 gives ``pil_ev_lane_ok`` if both outputs
+LANE. The release with n = 295 gives ``pil_ev_lane_ok`` if both outputs
 pass and s is within CRX_ALIGN_MAX (2) of 0 mod 21, and
 ``pil_ev_lane_fail`` otherwise. On success the lane result (l_x, l_y, d,
 which output is delayed, L) takes effect from the next release. A failed
@@ -273,7 +280,15 @@ pilot k-1 does not erase region k.
 
 Released word w holds the end of region w in lanes 0..L-1 and the start of
 region w+1 in lanes L+1..20. Lanes 0..L-1 of output p are turned by its
-quadrant at pilot w-1 and lanes L..20 by its quadrant at pilot w. The pilot
+quadrant at pilot w-1 and lanes L..20 by its quadrant at pilot w.
+
+These two quadrants form a register pair per output, and every released
+word, in any state, is turned by the pair as it stands at the start of its
+release. A LOCKED release w moves the pair from (pilot w-1, pilot w) to
+(pilot w, pilot w+1). A sync release loads (r_p, r_p) at its end, so the
+sync word itself is turned by the pair from before. A restart clears the
+pair to (0, 0), and in every other release the pair holds, so after a lock
+loss the erased words are turned by the last pair of the LOCKED state. The pilot
 lane's erase bit is set if either region is erased. Then the outputs are
 swapped if the swap is set: ``pil_x`` carries equalizer output Y and
 ``pil_y`` output X.
@@ -308,15 +323,17 @@ p, whose pilot is aligned pilot k = w + wrap_p.
        output clears the bit of both)
 
 For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
-counts as erased if the rotation of pilot w+2 against T at pilot w+1 is not
-0. Either outcome of that decision erases the region then, so the rule is
+counts as erased if pilot w+2 is invalid or its rotation against T at pilot
+w+1 is not 0, or if the decision at pilot w+1 is a disagreement. Every
+outcome of the pending decision then erases the region, so the rule is
 exact.
 
 Events and status
 -----------------
 
 ``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
-the state that produces it. The status outputs hold:
+the state that produces it, and every event bit and ``pil_fb_dd_*`` are 0
+while ``pil_ev_valid`` is low. The status outputs hold:
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +357,10 @@ the state that produces it. The status outputs hold:
      - 1 if X holds poly 1 at the last sync
      - 0
 
-``acq_restart`` returns the lane result, the status, the quadrants and the
-polys to their reset values at the clock edge that ends its cycle.
+A restart returns the lane result, the status, the quadrants and the polys
+to their reset values at the end of the first release after the
+``acq_restart`` pulse. That release (word w+1 for a restart decided at
+word w) still uses the values from before the restart.
 
 Local settings
 --------------
@@ -351,3 +370,78 @@ of a word whose tag is a multiple of CRX_COMMIT_WORDS, and that release
 already uses the new copy. After the datapath reset the copy is m = 0 and
 C = 2. A lane margin of 32 (best lane 1.5 times the second) suits 16QAM with
 corner pilots. With C = 1 every disagreement is a slip.
+
+Unit testbench
+--------------
+
+The unit testbench (``dv/crx/units/pilot/tb_crx_pilot.sv``) drives two copies
+of the pilot unit, each with its own acquisition unit, from the same word
+sequence. Copy A gets a word every cycle. Copy B gets random valid gaps and
+a 12-cycle pause after a chosen word of every injected event, so each event
+meets every position of the delay line. Every event, feedback value and
+released word of B must equal that of A bit for bit.
+
+The testbench builds the words itself: 16QAM data and PRBS pilots on the
+grid of L, a noise of at most 6 codes per component, a pilot lane, a whole
+symbol delay per equalizer output, a source polarization per output and a
+quadrant per raw symbol. All expected values come from that stimulus:
+
+* Every data symbol of a LOCKED word, erased or not, decides to the sent
+  symbol turned by the channel quadrant minus the tracked quadrant of the
+  pilot before its region, and so an unerased one to the sent symbol.
+* Every erase bit equals the region rule applied to the injected slips and
+  disturbed pilots, and flagged words are erased whole.
+* One slip event per injected step at the pilot the step first reaches, one
+  disagreement per disturbed pilot, and no other event.
+* The feedback lane, quadrant, pilot bits and DD bit of each output.
+* The acquisition state at every release and every one-cycle output,
+  against a reference of the rules of the chapter "Acquisition control".
+* The first LOCKED release at its exact word, and the release and output
+  offsets of 1 and 2 cycles.
+* In three scenarios the datapath reset is asserted between clock edges in
+  the middle of traffic: every output is cleared before the next edge, no
+  output is valid during the reset, and word 0 is sent in the first cycle
+  after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Contents
+   * - steps
+     - Quarter, half and three-quarter turns at each of the 21 symbol
+       positions on X, Y or both, pilots turned by a quarter and pilots off
+       the corners, an outlier, a saturated word, then a restart and a new
+       lock
+   * - swap_skew1_wrap
+     - Swapped outputs, Y one symbol late with the pilot in lane 20, so the
+       delayed pilot wraps into the next word, SLIP_CONFIRM 3, and a slip
+       whose third confirming pilot is not a corner
+   * - skew2_confirm1
+     - X two symbols late, pilot wrapping, SLIP_CONFIRM 1, a loss-of-signal
+       word that drops lock at once
+   * - swap_skew2
+     - Swapped outputs two symbols apart, steps on Y only, one output
+       locking eight pilots after the other
+   * - singular
+     - Both outputs on the X polarization, singularity, Y re-initialized by
+       the testbench at the acquisition unit's request, then lock
+   * - sample_slip
+     - One symbol dropped after lock: no unerased symbol until the lock is
+       lost, lock lost within the loss window, lock regained on the new lane
+   * - timeouts
+     - Random pilots on X: hold at the start, sync timeouts and one
+       acquisition timeout
+   * - skew3_fails
+     - Outputs three symbols apart: every lane search fails
+
+The test passes with more than 150,000 checks and no error. It was run with
+the simulator on seeds 1 to 5, with a random start state of each unit, and
+with Verilator (``--binary --timing --assert``). The bound checkers
+``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
+
+The testbench does not check the lane powers and the margin arithmetic
+bit for bit (only the outcome on clear cases), nor words whose pilot lane
+has moved after a sample slip. Those are left to the comparison with the
+reference model.
+

@@ -112,7 +112,7 @@ class imt_crx_nco_model;
     gain_now[0] = cfg.freq_gain;
     gain_now[1] = cfg.slope_gain;
     gain_now[2] = cfg.fd_thresh;
-    freq_init = cfg.freq_init;
+    freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
     k = (w >> 6) - 2;
 
     // Loop update from interval k with the gains taken at word 64(k+1)
@@ -146,7 +146,7 @@ class imt_crx_nco_model;
   endfunction
 
   // Derotate one equalizer word and feed the detector
-  function void process(const ref crx_sym_word_t in_word, int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
+  function void process(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
                         ref int grad_phase[CRX_GRAD_LANES]);
     int phase;
     int index;
@@ -154,8 +154,8 @@ class imt_crx_nco_model;
       gain_now[0] = cfg.freq_gain;
       gain_now[1] = cfg.slope_gain;
       gain_now[2] = cfg.fd_thresh;
-      freq_init = cfg.freq_init;
-      freq = cfg.freq_init;
+      freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
+      freq = freq_init;
       base = 0;
       started = 1;
     end else if ((w & 63) == 0) boundary(w, cfg);
@@ -181,7 +181,7 @@ class imt_crx_nco_model;
     detect(out.yi, out.yq, index);
   endfunction
 
-  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], int index);
+  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], input int index);
     int a_r, a_i, b_r, b_i;
     longint d_r, d_i, e_r, e_i;
     for (int i = 0; i < CRX_FREQ_PAIRS; i++) begin
