@@ -1,0 +1,154 @@
+Receiver accuracy
+=================
+
+The receiver's accuracy is measured against a floating-point model of the
+same algorithms, ``dv/py/crx_float_model.py``, which has its own channel
+generator. You run it with ``make crx-accuracy`` (outside CI, about ten
+minutes), and a short check of it against theory runs as ``make crx-pycheck``
+(about 20 seconds). Both targets are in ``dv/py/crx_accuracy.mk``, which the
+Makefile includes.
+
+Float model
+-----------
+
+The model processes the input word by word with the word delays, widths of
+the sample and symbol buses and step sizes of the RTL, in floating point and
+without rounding:
+
+* a 2x2 butterfly FIR of 9 taps at two samples per symbol, its taps in units
+  of CRX_TAP_ONE and its output scaled by 2^-9 as in the equalizer;
+* CMA errors (radius 13,517) on the four gradient lanes, then
+  decision-directed errors rotated back by the frequency and phase-search
+  phases, gradients summed over windows of 8 words and applied 48 words
+  later with the steps 2^(6 - m), m = 8 for CMA and 11 for DD;
+* the fourth-power frequency detector over intervals of 64 words with a loop
+  gain of 1/32, held while the detector sum is under a tenth of its
+  magnitude sum, and the phase slope with a gain of 0.16 after the CMA
+  words, each update applied one interval later;
+* the 32-phase search over a quadrant with the metric capped per dimension
+  at 511, a window of three words and the unwrap of at most 16 steps;
+* hard decisions on the grid of L and 3L.
+
+It differs from the RTL where the RTL's control is not needed to measure the
+penalty. The switch from CMA to DD is made at a fixed word instead of by the
+pilot unit's lock. The pilot lane, the polarization order and the symbol
+offset of each output are found by the best agreement with the sent symbols
+(the rings of the decided points, which a quarter turn does not change).
+The pilots on both sides of each region of 20 data symbols then set its
+quarter turn as in the pilot unit, and a region whose two pilots disagree is
+erased and left out of the count. Slips are not confirmed, the frequency
+increment is not limited to a 24-bit value, and no noise-variance estimate
+or LLR is formed.
+
+Channel
+-------
+
+The channel generator sends DP-16QAM with Gray labels and a PRBS pilot
+(x^7 + x^6 + 1 on X, x^7 + x^3 + 1 on Y) in one lane of every 21 symbols. It
+shapes each polarization with a root-raised-cosine pulse (roll-off 0.1) at two
+samples per symbol and applies, in the frequency domain, a random unitary
+matrix, a differential group delay between the principal states and a second
+random unitary matrix. It adds white Gaussian noise for the wanted Es/N0
+(data symbols only, pilots excluded), applies the matched root-raised-cosine
+filter of the front end, a random sampling phase, the frequency offset and
+Wiener phase noise of the combined linewidth, and quantizes to 8 bits with 16
+and 48 codes for the levels L and 3L, clipping at +-127.
+
+The reference channel has random polarization, a DGD of 30 ps, a combined
+linewidth of 200 kHz and an offset of 200 MHz at 8.4 GBd. The AWGN channel
+has none of these, only a random sampling phase.
+
+Without adaptation and at a sampling phase of zero, the generator gives an
+SNR of 14.06 dB at the symbol centers for an Es/N0 of 14 dB, so the noise is
+calibrated to within the quantization.
+
+Results
+-------
+
+Each point runs 12,000 words on AWGN (CMA for 4,000, BER counted over the
+last 4,000) and 24,000 on the reference channel (CMA for 14,000, BER over
+the last 6,000), about 600,000 and 900,000 data bits. The theory curve is
+Gray 16QAM on AWGN, (3 Q(a) + 2 Q(3a) - Q(5a)) / 4 with a^2 = Es/N0 / 5,
+which reaches a BER of 1e-2 at 13.90 dB.
+
+.. list-table:: Pre-FEC BER of the float model, seed 1, by the commands of ``make crx-accuracy``
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - AWGN
+     - Reference channel
+     - Theory
+   * - 12
+     - 3.95e-2
+     - not run
+     - 2.81e-2
+   * - 13
+     - 2.20e-2
+     - not run
+     - 1.72e-2
+   * - 14
+     - 1.22e-2
+     - 2.54e-2
+     - 9.38e-3
+   * - 15
+     - 5.99e-3
+     - 1.41e-2
+     - 4.47e-3
+   * - 16
+     - 2.57e-3
+     - 7.20e-3
+     - 1.79e-3
+   * - 17
+     - not run
+     - 3.75e-3
+     - 5.80e-4
+   * - 18
+     - not run
+     - 1.69e-3
+     - 1.43e-4
+
+.. list-table:: Es/N0 at a BER of 1e-2, interpolated on a log scale
+   :header-rows: 1
+
+   * - Case
+     - Es/N0 (dB)
+     - Penalty against theory (dB)
+     - Target
+   * - Float model, AWGN
+     - 14.28
+     - 0.37
+     - 0.5 dB, met
+   * - Float model, reference channel
+     - 15.51
+     - 1.61
+     - 0.5 dB, missed
+   * - Fixed-point receiver (RTL)
+     - not measured
+     - not measured
+     - 0.15 dB from the float model
+
+The float model misses the plan's penalty target on the reference channel
+by about 1.1 dB, and its BER flattens at high Es/N0 (1.7e-3 at 18 dB against
+1.4e-4), which points to phase tracking rather than noise. The shares of the
+phase search, the equalizer and the frequency loop have not been separated
+yet. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
+20 dB had not converged after 3,000 words, where 8 converged in about 2,000
+and 6 diverged, so the model uses 8.
+
+The reference channel's points were run as one process each with the options
+of the target. The fixed-point curve of the receiver itself has not been
+measured. The
+top-level testbench measures the pre-FEC BER of unerased bits after lock,
+but in the runs tried so far (``crx_top_adapt`` and ``crx_top_static``,
+seed 1, on the integration branch) the receiver did not lock within the
+test, so no bits were counted.
+
+Check
+-----
+
+The command of ``make crx-pycheck`` runs the float model on AWGN at 16 dB for 12,000 words
+and passes when the BER lies between the theory at 16.3 dB and at 15.0 dB
+(the model at most 1 dB worse than theory and at most 0.3 dB better) with
+at least 200 errors counted. It measured 2.57e-3 against the bounds
+1.31e-3 and 4.47e-3. With the decision grid deliberately set to 30 instead
+of 32 the check fails (BER 1.07e-2).
