@@ -123,7 +123,7 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 1.61
      - 0.5 dB, missed
    * - Fixed-point receiver (RTL)
-     - not measured
+     - not measured (one point, below)
      - not measured
      - 0.15 dB from the float model
 
@@ -136,12 +136,16 @@ yet. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 and 6 diverged, so the model uses 8.
 
 The reference channel's points were run as one process each with the options
-of the target. The fixed-point curve of the receiver itself has not been
-measured. The
-top-level testbench measures the pre-FEC BER of unerased bits after lock,
-but in the runs tried so far (``crx_top_adapt`` and ``crx_top_static``,
-seed 1, on the integration branch) the receiver did not lock within the
-test, so no bits were counted.
+of the target.
+
+The fixed-point curve of the receiver itself has not been measured. One
+point exists: the top-level test ``crx_top_acquire`` (seed 1, 40,000 words,
+Es/N0 16 dB, random polarization, DGD 30 ps, 200 kHz, an offset of 230 MHz)
+locked at about word 38,500 with the reset steps (MU_CMA 10) and measured a
+pre-FEC BER of unerased bits after lock of 3.27e-3 over 221,888 bits. Its
+channel is the top-level testbench's, not this model's, and the lock came
+late, so the point is not a like-for-like comparison with the float curve,
+and the 0.15 dB target is not assessed.
 
 Check
 -----
