@@ -386,6 +386,13 @@ CHANNELS = {
 }
 
 
+def set_steps(mu_cma, mu_dd):
+    # Step exponents of the CMA and DD words
+    global MU_CMA, MU_DD
+    MU_CMA = mu_cma
+    MU_DD = mu_dd
+
+
 def main():
     parser = argparse.ArgumentParser(description="Coherent receiver floating-point accuracy")
     parser.add_argument("--channel", choices=sorted(CHANNELS), default="awgn")
@@ -394,15 +401,26 @@ def main():
     parser.add_argument("--cma-words", type=int, default=4000)
     parser.add_argument("--skip-words", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mu-cma", type=int, default=MU_CMA, help="CMA step exponent m")
+    parser.add_argument("--mu-dd", type=int, default=MU_DD, help="DD step exponent m")
+    parser.add_argument("--dgd-ps", type=float, help="override the channel's DGD")
+    parser.add_argument("--linewidth", type=float, help="override the channel's combined linewidth in Hz")
+    parser.add_argument("--offset-hz", type=float, help="override the channel's frequency offset")
     parser.add_argument("--csv")
     parser.add_argument("--check", action="store_true",
                         help="check each point against theory (at most 1 dB worse, 0.3 dB better) and exit 1 on a miss")
     args = parser.parse_args()
 
+    set_steps(args.mu_cma, args.mu_dd)
+    channel = dict(CHANNELS[args.channel])
+    for name in ("dgd_ps", "linewidth", "offset_hz"):
+        if getattr(args, name) is not None:
+            channel[name] = getattr(args, name)
+
     rows = []
     for esn0 in args.esn0:
         start = time.time()
-        result = run_point(esn0, args.words, args.seed, CHANNELS[args.channel], args.cma_words, args.skip_words)
+        result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words)
         if result is None:
             print(f"crx_float: {args.channel} Es/N0 {esn0:.2f} dB: never locked")
             rows.append((esn0, None, 0, theory_ber(esn0)))
