@@ -205,13 +205,26 @@ and have no reset. ``dem_ev_word`` is ``crx_out_valid``, and
 Verification
 ------------
 
-The unit testbench (``dv/crx/units/demap``) computes every output word from
-this chapter with its own floating-point-free model (integer formulas above,
-the table built from its formula), for random symbols, noise levels from
-clean to heavily disturbed, random erasures, every pilot lane 0..20, LLR_GAIN
-and PRIOR across their ranges and valid gaps, and checks every output bit,
-the latency and the noise estimates. It also checks the LLRs against the
-real-valued max-log formula with the exact 128 f / N scale. The bound
+The unit testbench (``dv/crx/units/demap``, test ``crx_demap``) computes every
+output word from this chapter with its own integer model: the max-log
+differences by search over the four levels, the decisions as nearest levels
+with ties to the higher one, and the table from its formula. It drives every
+fixed pilot lane 0..20, then random lanes with valid gaps, erasures from
+single lanes to whole words, clean symbols (the estimate falls to 0 and the
+LLRs saturate), full-scale values (the estimate saturates at 65535), long
+gaps, dense erasures, LLR_GAIN from 0 to 255 and PRIOR from 0 to 15 changing
+at random cycles, and datapath resets in traffic followed by a word in the
+first cycle after each. It checks every LLR, flag, event, the latency and
+``dem_noise_x`` and ``dem_noise_y`` in every cycle. It also compares each
+unerased LLR with the real-valued max-log value 128 f / N x LLR_GAIN / 16
+(plus PRIOR), within 0.5 plus 1% of the value before PRIOR. A pass needs
+12,000 output words, 120 estimates of which 2 saturated, 20,000 erased
+symbols, 3 resets and every pilot lane.
+
+The test ``crx_demap_model`` runs 20,000 words with gaps, erasures, noise
+levels and setting changes through the unit and through the demapper of the
+receiver's reference model, and compares every output word. The bound
 checker ``imt_crx_demap_checker`` asserts that no LLR is -16, that erased
-symbols are 0 and that every select of the pilot-removal multiplexers is
-one-hot.
+symbols are 0 with their flags set, the constant latency, that pilot lanes
+and symbols are in range, that every select of the pilot-removal and
+saturation multiplexers is one-hot, and that no two estimates wait at once.
