@@ -150,8 +150,9 @@ The estimate is the mean of \|r - d\|^2 over 1,024 counted data symbols
   for both polarizations.
 
 A window needs at least 52 words, so two estimates never wait at once. The
-estimates in use leave on ``dem_noise_x`` and ``dem_noise_y`` and show in the
-NOISE register. Erased words neither count nor end a window, so while the
+estimates in use leave on ``dem_noise_x`` and ``dem_noise_y``, which change at
+the edge that accepts (``pil_valid``) the word from which a new estimate
+applies, and show in the NOISE register. Erased words neither count nor end a window, so while the
 receiver is unlocked the estimate holds its last value.
 
 Reciprocal table

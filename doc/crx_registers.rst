@@ -390,9 +390,9 @@ Resets
 ------
 
 ``presetn`` and ``crx_rst_n`` pass through their own two-flop synchronizers,
-as in the chapter "Interface specification", section "Resets", so each
-domain enters reset two cycles after its pin is sampled low and runs from two
-cycles after it is sampled high. An access whose access phase is in the first
+as in the chapter "Receiver interface specification", section "Resets", so
+each domain enters reset two cycles after its pin is sampled low and runs from
+two cycles after it is sampled high. An access whose access phase is in the first
 cycle after the register reset ends completes in that cycle.
 
 ``presetn`` resets every register of the unit: the pending and committed
