@@ -257,9 +257,10 @@ wait for the first tag-63 edge.
 ``cfg_tap_load`` is never 1 while ``cfg_freeze`` is 0. A TAP_LOAD write is
 refused with pslverr unless ``cfg_freeze`` is 1 in its access cycle, so you
 set FREEZE, wait until it is committed, write the staging registers and then
-TAP_LOAD. If FREEZE is written to 0 before the pending TAP_LOAD commits, the
-edge that commits the 0 discards the load: ``cfg_tap_load`` stays 0 and the
-command no longer reads as pending. The adaptation unit loads
+TAP_LOAD. A tag-63 edge at which the pending FREEZE is 0 discards a pending
+TAP_LOAD: ``cfg_tap_load`` stays 0 and the command no longer reads as
+pending. This happens when FREEZE is written to 0 after the TAP_LOAD and not
+written back to 1 before that edge. The adaptation unit loads
 ``cfg_tap_values`` while ``cfg_tap_load`` is 1, as its own chapter states.
 TAP_STAGE[i] is committed like every other setting, so you can write the
 staging registers for the next load while a load is committed.
