@@ -22,6 +22,15 @@ UNITS = {
     "out":      ("rtl/imt_out", "out"),
     "regs":     ("rtl/imt_regs", "regs"),
     "tx":       ("rtl/imt_tx", "tx"),
+    "crx_in":    ("rtl/imt_crx_in", "crx_fir"),
+    "crx_fir":   ("rtl/imt_crx_fir", "crx_fir"),
+    "crx_nco":   ("rtl/imt_crx_nco", "crx_nco"),
+    "crx_bps":   ("rtl/imt_crx_bps", "crx_bps"),
+    "crx_pilot": ("rtl/imt_crx_pilot", "crx_pilot"),
+    "crx_acq":   ("rtl/imt_crx_acq", "crx_pilot"),
+    "crx_adapt": ("rtl/imt_crx_adapt", "crx_adapt"),
+    "crx_demap": ("rtl/imt_crx_demap", "crx_demap"),
+    "crx_regs":  ("rtl/imt_crx_regs", "crx_regs"),
 }
 
 # Fixed operator list: pattern, replacement
@@ -101,7 +110,7 @@ def draw(args):
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    next_id = max([int(r["id"][len(args.id_prefix):]) for r in rows] + [0]) + 1
     taken = {(r["file"], r["line"]) for r in rows}
     for unit in args.units.split(","):
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
@@ -115,7 +124,7 @@ def draw(args):
                 new = mutate(text)
                 if new is None:
                     continue
-                rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
+                rows.append({"id": f"{args.id_prefix}{next_id:02d}", "unit": unit, "kind": kind,
                              "file": path, "line": number, "old": text.strip(),
                              "new": new.strip(), "test": UNITS[unit][1]})
                 next_id += 1
@@ -376,6 +385,7 @@ def main():
     d.add_argument("--control", type=int, default=2)
     d.add_argument("--data", type=int, default=2)
     d.add_argument("--seed", type=int, default=7)
+    d.add_argument("--id-prefix", default="M", help="letter of the table's row ids")
     r = sub.add_parser("run")
     r.add_argument("--table", required=True)
     r.add_argument("--runner", required=True)
