@@ -58,12 +58,14 @@ is first reduced to a quarter:
 .. code-block:: text
 
     r = rnd(z, 2)                                   per part, -128..128
-    v_r = rnd(r_r C[b] + r_i Sn[b], 6)
-    v_i = rnd(r_i C[b] - r_r Sn[b], 6)
+    v_r = (r_r C[b] + r_i Sn[b] + 32) >>> 6
+    v_i = (r_i C[b] - r_r Sn[b] + 32) >>> 6
     C[b]  = round(128 cos(2 pi (b - 16) / 128))
     Sn[b] = round(128 sin(2 pi (b - 16) / 128))
 
-with the table rounded halves away from zero. v is z rotated by
+with the table rounded halves away from zero. The rotated parts v are
+rounded halves up (``>>>`` is the arithmetic shift), so that the rounding
+constant joins the adder tree of the products. v is z rotated by
 exp(-i 2 pi (b-16) / 128) in units of half a symbol step, so the levels
 +-L and +-3L are +-16 and +-48. Each part is compared with its nearest
 level by the decision rule of the receiver (48 at 32 or more, 16 from 0 to
@@ -117,7 +119,9 @@ a = u >> 5 by swap and negate:
     a = 0: (p_r, p_i)    a = 1: (p_i, -p_r)
     a = 2: (-p_r, -p_i)  a = 3: (-p_i, p_r)
 
-The result equals derot(z, 8u) of the frequency unit bit for bit. The
+The result equals derot(z, 8u) of the frequency unit bit for bit. The unit
+turns the input by the quarter before the fine rotation, which gives the
+same result, because rounding and saturation are odd functions. The
 outputs are bps_x and bps_y, with bps_u_x and bps_u_y.
 
 Outlier flag
@@ -133,13 +137,22 @@ arrives:
 
     word 0:      flag = 0,  A(0) = 16 m(0)
     word 1:      flag = 0,  A(1) = A(0) - (A(0) >> 4) + m(1)
-    word w >= 2: flag = (512 m(w) > BPS_LIMIT A(w-2))
-                 m'   = flag ? (BPS_LIMIT A(w-2)) >> 9 : m(w)
-                 A(w) = A(w-1) - (A(w-1) >> 4) + m'
+    word w >= 2: bound = BPS_LIMIT A(w-2) + 512 F
+                 flag  = (512 m(w) > bound)
+                 m'    = flag ? bound >> 9 : m(w)
+                 A(w)  = A(w-1) - (A(w-1) >> 4) + m'
 
 The flag compares m(w) with BPS_LIMIT / 32 times the mean (A / 16) after
-word w-2, one word behind so that the multiply stays out of the update
-loop. An outlier word still updates the mean, with its metric clipped to
+word w-2, plus a floor F = CRX_BPS_FLOOR = 1536. The mean is taken one word
+behind so that the multiply stays out of the update loop. The floor is
+three capped symbols: a quarter-turn step of the channel inside a word
+leaves two or three symbols at an intermediate phase, each near the cap, and
+at a high SNR these alone would exceed a multiple of the small mean. A noise
+burst or a step of other than a quarter turn raises the metric of every
+symbol and still exceeds the bound. The bound of word w is formed while word w-1 is decided, so the unit
+reads the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
+decided. The register commit for interval m has always happened by then,
+because it takes place when the input unit accepts word 64m-1. An outlier word still updates the mean, with its metric clipped to
 the limit, so the mean can follow a real change of the noise level at up to
 BPS_LIMIT / 32 - 1 of itself every 16 words.
 
@@ -166,9 +179,9 @@ Pipeline and latency
    * - 1
      - Input word
    * - 2
-     - Capped distances per part for every symbol and test phase
+     - Rotated parts v for every symbol and test phase
    * - 3
-     - m_b and first adder levels
+     - m_b for every symbol and test phase
    * - 4
      - W_b of the arriving word (the word in the hold registers is the
        previous one)
@@ -179,7 +192,7 @@ Pipeline and latency
    * - 7
      - u and m of the word
    * - 8
-     - Outlier flag, fine table values
+     - Outlier flag, fine table values, the word turned by its quarter
    * - 9
      - Products of the fine derotation
    * - 10
@@ -197,7 +210,8 @@ The phase search rotates 1,344 symbols by constants every cycle (21
 symbols, 2 polarizations, 32 test phases). The quarter-size input (9 bits)
 and the half-step output resolution keep each rotation to two 9-bit
 constant products per part, and the clamp of the distance to 23 keeps each
-square to 5 bits. The receiver's plan estimates that 32 test phases and one
+square to 5 bits. Eight copies of the reduced input each feed four test
+phases, to limit the fanout of the input register. The receiver's plan estimates that 32 test phases and one
 phase per word leave about 2.35 degrees rms at a 200 kHz linewidth, 0.16 dB
 of the 0.5 dB implementation penalty. That share, and the cost of the
 reduced metric precision, have not been measured on the RTL yet.

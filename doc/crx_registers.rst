@@ -117,7 +117,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x028
      - ADAPT
      - RW
-     - 3..0 MU_CMA (10) and 7..4 MU_DD (11), step exponents of the CMA and
+     - 3..0 MU_CMA (8) and 7..4 MU_DD (11), step exponents of the CMA and
        decision-directed updates (a larger value is a smaller step), 10..8
        U_LOG2 (3), 31..16 CMA_RADIUS (13517, which is 13.2 L^2). A U_LOG2
        written above 4 is stored as 4
@@ -257,9 +257,10 @@ wait for the first tag-63 edge.
 ``cfg_tap_load`` is never 1 while ``cfg_freeze`` is 0. A TAP_LOAD write is
 refused with pslverr unless ``cfg_freeze`` is 1 in its access cycle, so you
 set FREEZE, wait until it is committed, write the staging registers and then
-TAP_LOAD. If FREEZE is written to 0 before the pending TAP_LOAD commits, the
-edge that commits the 0 discards the load: ``cfg_tap_load`` stays 0 and the
-command no longer reads as pending. The adaptation unit loads
+TAP_LOAD. A tag-63 edge at which the pending FREEZE is 0 discards a pending
+TAP_LOAD: ``cfg_tap_load`` stays 0 and the command no longer reads as
+pending. This happens when FREEZE is written to 0 after the TAP_LOAD and not
+written back to 1 before that edge. The adaptation unit loads
 ``cfg_tap_values`` while ``cfg_tap_load`` is 1, as its own chapter states.
 TAP_STAGE[i] is committed like every other setting, so you can write the
 staging registers for the next load while a load is committed.
@@ -390,9 +391,9 @@ Resets
 ------
 
 ``presetn`` and ``crx_rst_n`` pass through their own two-flop synchronizers,
-as in the chapter "Interface specification", section "Resets", so each
-domain enters reset two cycles after its pin is sampled low and runs from two
-cycles after it is sampled high. An access whose access phase is in the first
+as in the chapter "Receiver interface specification", section "Resets", so
+each domain enters reset two cycles after its pin is sampled low and runs from
+two cycles after it is sampled high. An access whose access phase is in the first
 cycle after the register reset ends completes in that cycle.
 
 ``presetn`` resets every register of the unit: the pending and committed
