@@ -83,6 +83,9 @@ localparam integer CRX_GRAD_BUS_W     = CRX_GRAD_LANES * 2 * CRX_TAPS * CRX_SAMP
 localparam integer CRX_D_A            = 48;
 localparam integer CRX_U_LOG2_MAX     = 4;
 
+// Output word w leaves this many cycles after the cycle that accepts input word w+5
+localparam integer CRX_OUT_LAT        = 30;
+
 // Register commits
 localparam integer CRX_COMMIT_WORDS   = 64;
 
