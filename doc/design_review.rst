@@ -252,3 +252,97 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        that trades it.
      - ``top_erasure`` (three blocks of exactly 100 erased positions),
        ``make erasure-trial`` (outside CI)
+
+Coherent receiver
+-----------------
+
+The receiver's plan was reviewed before design against the requirements,
+the FEC plan and the receiver plan, across ordinary operation, limits and
+mode changes, and budgets. Each finding below holds for the receiver plan as
+it stood, and its fix is in the design and the receiver chapters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RX1
+     - A confirmed slip was corrected both in the pilot unit and in the phase
+       search's unwrap. With SLIP_CONFIRM 2 and gap-free input the phase
+       search had unwrapped three more words in the slipped quadrant before
+       the correction, with a pause after the slipped word none, so the
+       corrected words disagreed, confirmed false slips, and the outcome
+       depended on valid gaps.
+     - High
+     - The quadrant is tracked in the pilot unit alone and the unwrap is never
+       corrected from outside. The frequency slope and the decision-directed
+       error add the tracked quadrant of the same word.
+     - ``crx_top_slip`` (a 50 degree step at a word boundary forces a
+       quadrant slip, run gap-free and with a pause after the slipped word:
+       identical outputs, one confirmed slip each), ``crx_pilot``
+   * - RX2
+     - A quarter-turn channel step inside a word left the symbols after it
+       unerased in the wrong quadrant, because the pilot before the step
+       agreed and the phase search repeats every quarter turn.
+     - High
+     - Decisions are made on regions between consecutive pilots through a
+       four-word delay line. A region leaves unerased only if the pilots on
+       both its sides agree, a confirmed slip erases the one region before
+       its first pilot, an unconfirmed disagreement the regions on both
+       sides.
+     - ``crx_top_step`` (steps at symbol positions across the word, no
+       unerased symbol in a wrong quadrant, at most 180 lanes erased a
+       step), ``crx_pilot`` (every symbol position and delay-line position)
+   * - RX3
+     - The frequency loop could walk to the NCO limit during loss of signal
+       or at a polarization state whose fourth powers cancel, and jam there
+       against a signal returning at -500 MHz.
+     - High
+     - The integrator holds on loss of signal and below a detector magnitude
+       threshold, FREQ_INIT is reloaded on ACQ_TIMEOUT and restart, and the
+       increment saturates at 1/8 cycle per symbol.
+     - ``crx_top_los_return`` (8,000 words of loss of signal, then the
+       signal at -500 MHz), ``crx_top_pol_cancel``, ``crx_nco``
+   * - RX4
+     - One pilot lane was assumed for both outputs, but the adaptation can
+       converge with X and Y a symbol apart at a DGD of a quarter symbol on
+       the principal states, so the lane search failed forever.
+     - High
+     - Lane search and PRBS sync per output, and the earlier output delayed
+       by up to two symbols so both pilots share one lane.
+     - ``crx_top_acquire_principal`` (DGD 30 ps on the principal states),
+       ``crx_pilot`` (outputs one and two symbols apart)
+   * - RX5
+     - Random pilots confirm a false slip in about 3 of 16 word pairs, so
+       after a sample slip or during loss of signal rotated data left
+       unerased until disagreements alone reached LOSS_LIMIT.
+     - Medium
+     - Confirmed slips count toward LOSS_LIMIT, and loss of signal erases
+       whole words at once.
+     - ``crx_top_sample_slip``, ``crx_top_los_return``, ``crx_pilot``
+   * - RX6
+     - The penalty budget is tight: the phase search costs about 0.16 dB at
+       200 kHz, and corner pilots counted in Es would cost as much again.
+     - Low
+     - Es/N0 is per data symbol with pilots excluded, and the phase search's
+       share of the budget is stated.
+     - ``make crx-accuracy`` (outside CI; chapter "Receiver accuracy" says
+       what it has measured)
+   * - RX7
+     - A frequency slope taken as the difference of the 7-bit index over 64
+       words aliases at 6.25 MHz.
+     - Low
+     - The slope sums per-word differences.
+     - ``crx_nco`` (a residual offset of 10 MHz removed by the slope term)
+   * - RX8
+     - A host tap load and an adaptation update could meet on one tap at one
+       commit word with no stated winner.
+     - Low
+     - Tap loads are accepted only while the taps are frozen, and refused
+       with pslverr otherwise.
+     - ``crx_top_tap_load`` (a refused load outside freeze, a load inside it
+       read back exactly), ``crx_regs``
