@@ -24,7 +24,26 @@ VERIBLE_FORMAT ?= verible-verilog-format
 
 all: lint test elab
 
-ci: lint test pycheck elab formal mutants coverage
+CI_STEPS := lint test pycheck elab formal mutants coverage
+CI_TIME = /usr/bin/time -f "%e %U %S" -o $(BUILD_DIR)/ci/$$step.time
+
+# Time each step in wall and processor seconds, and go on after a failure so that every
+# step reports
+ci:
+	@mkdir -p $(BUILD_DIR)/ci
+	@status=0; \
+	for step in $(CI_STEPS); do \
+	  echo "ci: step $$step on $(JOBS) jobs"; \
+	  $(CI_TIME) $(MAKE) --no-print-directory $$step || { status=1; echo "ci: step $$step FAILED"; }; \
+	  tail -n 1 $(BUILD_DIR)/ci/$$step.time | \
+	    awk -v step=$$step '{ printf "ci-time: %s wall %.0f s, processor %.0f s\n", step, $$1, $$2 + $$3 }'; \
+	done; \
+	echo "ci: step times"; \
+	for step in $(CI_STEPS); do \
+	  tail -n 1 $(BUILD_DIR)/ci/$$step.time | \
+	    awk -v step=$$step '{ printf "ci-time: %-9s wall %6.0f s  processor %6.0f s\n", step, $$1, $$2 + $$3 }'; \
+	done; \
+	exit $$status
 
 # The format check runs first and reports every file that differs from the formatter's
 # output, and the target fails on any of them after the linters have run.
