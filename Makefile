@@ -92,6 +92,7 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 mutants:
+	$(PYTHON) scripts/mutants.py check-lines --table dv/mutants/table.tsv --table dv/mutants/framer_bugs.tsv
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --bugs dv/mutants/framer_bugs.tsv --runner $(MUTANT_RUN) --ci
 
 synth:

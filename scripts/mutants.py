@@ -111,29 +111,55 @@ def draw(args):
             for item in shuf(lines, want, args.seed + next_id):
                 path, number = item.rsplit(":", 1)
                 with open(os.path.join(ROOT, path)) as handle:
-                    text = handle.readlines()[int(number) - 1].rstrip("\n")
+                    lines = handle.readlines()
+                text = lines[int(number) - 1].rstrip("\n")
                 new = mutate(text)
                 if new is None:
                     continue
                 rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind,
                              "file": path, "line": number, "old": text.strip(),
-                             "new": new.strip(), "test": UNITS[unit][1]})
+                             "new": new.strip(), "test": UNITS[unit][1],
+                             "anchor": anchor_of(lines, int(number), text.strip())})
                 next_id += 1
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "unit", "kind", "file", "line",
-                                                    "old", "new", "test"], delimiter="\t")
+                                                    "old", "new", "test", "anchor"], delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)
     print(f"table holds {len(rows)} mutants")
 
 
 def old_text_places(root, row):
-    """Line numbers of the file that hold the row's old text."""
+    """Line numbers of the file that hold the row's old text.
+
+    A row whose old text stands on several lines carries an anchor, the text of a line
+    above it that stands once in the file, and its line is the first copy below that.
+    """
     path = os.path.join(root, row["file"])
     if not os.path.exists(path):
         return []
     with open(path) as handle:
-        return [i + 1 for i, text in enumerate(handle) if text.strip() == row["old"]]
+        lines = [text.strip() for text in handle]
+    places = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+    anchor = row.get("anchor") or ""
+    if not anchor:
+        return places
+    anchors = [i + 1 for i, text in enumerate(lines) if text == anchor]
+    if len(anchors) != 1:
+        return []
+    below = [place for place in places if place > anchors[0]]
+    return below[:1]
+
+
+def anchor_of(lines, number, old):
+    """Text of the nearest line above that stands once in the file, for a repeated old text."""
+    texts = [text.strip() for text in lines]
+    if texts.count(old) < 2:
+        return ""
+    for index in range(number - 2, -1, -1):
+        if texts[index] and texts.count(texts[index]) == 1:
+            return texts[index]
+    return ""
 
 
 def patch_line(root, row):
@@ -144,14 +170,12 @@ def patch_line(root, row):
     with open(path) as handle:
         lines = handle.readlines()
     # Follow the line if edits above it moved it, but never guess among several copies of its text
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        places = old_text_places(root, row)
-        if not places:
-            return "LINE_GONE"
-        if len(places) > 1:
-            return "LINE_AMBIGUOUS"
-        number = places[0]
+    places = old_text_places(root, row)
+    if not places:
+        return "LINE_GONE"
+    if len(places) > 1:
+        return "LINE_AMBIGUOUS"
+    number = places[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -338,13 +362,18 @@ def check_lines(args):
             where = ", ".join(str(place) for place in places)
 
             # Report a text that is gone or not unique, because its line number cannot be refreshed
+            if not places and row.get("anchor"):
+                print(f"{row['id']} GONE anchor not once in {row['file']} or no old text below it")
+                gone += 1
+                continue
             if not places:
                 print(f"{row['id']} GONE old text not in {row['file']}")
                 gone += 1
                 continue
             if len(places) > 1:
                 state = "at the table's line" if int(row["line"]) in places else "not at the table's line"
-                print(f"{row['id']} AMBIGUOUS old text on lines {where} of {row['file']}, {state} {row['line']}")
+                print(f"{row['id']} AMBIGUOUS old text on lines {where} of {row['file']}, {state} {row['line']}, "
+                      "and no anchor")
                 ambiguous += 1
                 continue
             if str(places[0]) == row["line"]:
