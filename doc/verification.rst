@@ -624,7 +624,7 @@ parentheses, or not at all where no number is given.
      - top_tables
    * - recorded_block_flagged
      - top_two_rows
-   * - low_confidence
+   * - low_confidence (3)
      - top_review
    * - corrected
      - top_noisy
