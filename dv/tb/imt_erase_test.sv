@@ -23,8 +23,6 @@ class imt_erase_case;
 endclass
 
 class imt_erase_test;
-  localparam int COLUMN_DEPTH = 2;
-  localparam int COLUMN_COUNT = 4;
   localparam int LONG_RUN_MAX = 380;
   localparam int EDGE_RUN_SHORT = 131;
   localparam int EDGE_RUN_LONG = 132;
@@ -134,20 +132,12 @@ class imt_erase_test;
 
   // Count erased positions per column and apply the column rule
   function void count_columns(imt_erase_case c, ref bit erased [16384]);
-    int depth [128];
-    foreach (depth[i]) depth[i] = 0;
-    c.erased = 0;
-    foreach (erased[k]) if (erased[k]) begin
-      c.erased++;
-      depth[k % 128]++;
-    end
-    c.full_columns = 0;
-    c.deepest = 0;
-    foreach (depth[i]) begin
-      if (depth[i] >= COLUMN_DEPTH) c.full_columns++;
-      if (depth[i] > c.deepest) c.deepest = depth[i];
-    end
-    c.column_rule = c.full_columns >= COLUMN_COUNT;
+    imt_erase_count counted;
+    counted = count_erasures(erased);
+    c.erased = counted.erased;
+    c.full_columns = counted.full_columns;
+    c.deepest = counted.deepest;
+    c.column_rule = counted.column_rule;
   endfunction
 
   // Whether a kind must set the column rule (1), must not (0), or either (-1)
@@ -238,8 +228,8 @@ class imt_erase_test;
         return c.column_rule && payload_hit;
       end
       "three_rows", "long_run": return c.column_rule;
-      "exact_four": return c.full_columns == COLUMN_COUNT && c.deepest == COLUMN_DEPTH;
-      "three_cols": return c.full_columns == COLUMN_COUNT - 1;
+      "exact_four": return c.full_columns == IMT_ERASE_COL_COUNT && c.deepest == IMT_ERASE_COL_DEPTH;
+      "three_cols": return c.full_columns == IMT_ERASE_COL_COUNT - 1;
       "edge_run_131": return c.erased == EDGE_RUN_SHORT && c.full_columns == EDGE_RUN_SHORT - 128;
       "edge_run_132": return c.erased == EDGE_RUN_LONG && c.full_columns == EDGE_RUN_LONG - 128;
       default: return 1;

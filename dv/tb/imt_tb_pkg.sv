@@ -13,6 +13,7 @@ package imt_tb_pkg;
   `include "imt_txn.sv"
   `include "imt_cov.sv"
   `include "imt_random.sv"
+  `include "imt_erase_count.sv"
   `include "imt_erase_test.sv"
   `include "imt_test.sv"
 endpackage

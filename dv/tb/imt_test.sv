@@ -463,28 +463,17 @@ class imt_test;
     if (value[IMT_IRQ_LOCK_LOST]) env.fail("the lock-lost interrupt bit is set");
   endtask
 
-  // Erased positions of a block from the packed erase flags, cut at the block edges
-  function int erased_positions(imt_stream st, int start, output int first, output int last);
-    int count;
-    count = 0;
-    first = -1;
-    last = -1;
+  // Erase flag of every position of a block from the packed stream
+  function void block_erase_flags(imt_stream st, int start, ref bit flags [16384]);
     for (int k = 0; k < 16384; k++) begin
       int p;
       p = start + k;
-      if (st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20]) begin
-        count++;
-        if (first < 0) first = k;
-        last = k;
-      end
+      flags[k] = st.entry_erase[st.word_entry[p / 160]][(p % 160) / 20];
     end
-    return count;
   endfunction
 
   // One burst per clean block, every block out with its sent payload and flagged by ERASE_LIMIT and the column rule
   task erasure();
-    localparam int COLUMN_DEPTH = 2;
-    localparam int COLUMN_COUNT = 4;
     // Longest burst whose 20-lane groups stay within ERASE_LIMIT at any alignment
     localparam int SHORT_MAX = (ERASE_LIMIT_RESET / 20 > 1) ? 20 * (ERASE_LIMIT_RESET / 20) - 19 : 1;
     localparam int LONG_MIN = (ERASE_LIMIT_RESET < 256) ? ERASE_LIMIT_RESET + 1 : 256;
@@ -535,19 +524,15 @@ class imt_test;
 
     // Count each block's erased positions and erasure-full columns from its flags, which must form one run
     foreach (block_of[start]) begin
-      int first;
-      int last;
-      int depth [128];
-      int full_columns;
-      erased[start] = erased_positions(st, start, first, last);
-      if (erased[start] == 0 || last - first + 1 != erased[start])
+      bit flags [16384];
+      imt_erase_count counted;
+      block_erase_flags(st, start, flags);
+      counted = count_erasures(flags);
+      erased[start] = counted.erased;
+      if (counted.erased == 0 || counted.last - counted.first + 1 != counted.erased)
         env.fail($sformatf("burst block %0d at %0d: %0d erased positions in %0d..%0d, not one run", block_of[start],
-                           start, erased[start], first, last));
-      foreach (depth[c]) depth[c] = 0;
-      for (int k = first; k >= 0 && k <= last; k++) depth[k % 128]++;
-      full_columns = 0;
-      foreach (depth[c]) if (depth[c] >= COLUMN_DEPTH) full_columns++;
-      expect_low[start] = erased[start] > ERASE_LIMIT_RESET || full_columns >= COLUMN_COUNT;
+                           start, counted.erased, counted.first, counted.last));
+      expect_low[start] = counted.erased > ERASE_LIMIT_RESET || counted.column_rule;
       if (expect_low[start]) expect_low_count++;
       else expect_clean_count++;
     end
@@ -641,24 +626,19 @@ class imt_test;
 
   // Replay the recorded block whose erased rows let the decoder reach a weight-16 neighbour
   task two_rows();
-    localparam int COLUMN_DEPTH = 2;
-    localparam int COLUMN_COUNT = 4;
     string path;
     bit [4:0] llr [16384];
     bit erase [16384];
     bit sent [16384];
     bit [14399:0] info;
     bit [127:0] rows [128];
-    int depth [128];
+    imt_erase_count counted;
     imt_stream st;
     imt_block_spec recorded;
     int prefix;
     int start;
-    int erased;
-    int full_columns;
     int total;
     int mean;
-    int first_erased;
     bit expect_low;
     bit found;
     if (!$value$plusargs("block=%s", path)) path = "dv/tests/cases/two_rows_block.txt";
@@ -678,10 +658,8 @@ class imt_test;
     end
 
     // Count erased positions, erasure-full columns and the conditioned mean at the reset GAIN of 8
-    foreach (depth[i]) depth[i] = 0;
-    erased = 0;
+    counted = count_erasures(erase);
     total = 0;
-    first_erased = -1;
     for (int k = 0; k < 16384; k++) begin
       int code;
       int magnitude;
@@ -689,22 +667,16 @@ class imt_test;
       if (code < -15) code = -15;
       magnitude = (((code < 0) ? -code : code) * 8 + 4) >> 3;
       if (magnitude > 15) magnitude = 15;
-      if (erase[k]) begin
-        erased++;
-        depth[k % 128]++;
-        if (first_erased < 0) first_erased = k;
-      end else total += magnitude;
+      if (!erase[k]) total += magnitude;
     end
-    full_columns = 0;
-    foreach (depth[i]) if (depth[i] >= COLUMN_DEPTH) full_columns++;
     mean = total >> 14;
-    expect_low = mean < 1 || erased > ERASE_LIMIT_RESET || full_columns >= COLUMN_COUNT;
-    $display("recorded block: %0d erased positions, %0d columns with %0d or more, mean %0d, %0s", erased,
-             full_columns, COLUMN_DEPTH, mean, expect_low ? "low-confidence" : "confident");
+    expect_low = mean < 1 || counted.erased > ERASE_LIMIT_RESET || counted.column_rule;
+    $display("recorded block: %0d erased positions, %0d columns with %0d or more, mean %0d, %0s", counted.erased,
+             counted.full_columns, IMT_ERASE_COL_DEPTH, mean, expect_low ? "low-confidence" : "confident");
 
     // Frame four clean blocks, the recorded one where its erased groups match the flag groups, and three more
     st = new();
-    prefix = (first_erased >= 0) ? (20 * $urandom_range(0, 7) + 20 - (4 * 16384 + first_erased) % 20) % 160 : 0;
+    prefix = (counted.first >= 0) ? (20 * $urandom_range(0, 7) + 20 - (4 * 16384 + counted.first) % 20) % 160 : 0;
     st.add_noise(prefix);
     add_blocks(st, 4);
     start = st.llr.size();
