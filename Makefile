@@ -20,7 +20,7 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
 FORMAT_FILES := $(sort $(wildcard rtl/*.v rtl/lib/*.v rtl/macros/*.v))
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint test pycheck elab mutants synth pnr coverage formal accuracy clean
+.PHONY: all ci lint test long pycheck elab mutants synth pnr coverage formal accuracy clean
 
 all: lint test elab
 
@@ -60,28 +60,56 @@ lint:
 	  fi; \
 	done; \
 	echo $$status > $(BUILD_DIR)/lint/format.status
-	@echo "lint: verilator and slang on each shipped build"
-	@for top in $(LINT_TOPS); do \
-	  echo "lint: $$top"; \
-	  $(VERILATOR_LINT) -f rtl/imt_top.f --top-module $$top || exit 1; \
-	  slang -q -f rtl/imt_top.f --top $$top || exit 1; \
-	done
+	@echo "lint: verilator and slang on each shipped build, $(JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_RUNS)
 	@if [ "$$(cat $(BUILD_DIR)/lint/format.status)" != 0 ]; then \
 	  echo "lint: FAILED, files above differ from the formatter"; exit 1; \
 	fi
 	@echo "lint: clean"
 
+LINT_RUNS := $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$(LINT_TOPS))
+
+# Print each linter's report whole when it ends, so parallel reports do not interleave
+lint-verilator-%: FORCE
+	@$(VERILATOR_LINT) -f rtl/imt_top.f --top-module $* > $(BUILD_DIR)/lint/verilator_$*.log 2>&1; \
+	status=$$?; cat $(BUILD_DIR)/lint/verilator_$*.log; \
+	if [ $$status = 0 ]; then echo "lint: verilator $* clean"; else echo "lint: verilator $* FAILED"; fi; \
+	exit $$status
+
+lint-slang-%: FORCE
+	@slang -q -f rtl/imt_top.f --top $* > $(BUILD_DIR)/lint/slang_$*.log 2>&1; \
+	status=$$?; cat $(BUILD_DIR)/lint/slang_$*.log; \
+	if [ $$status = 0 ]; then echo "lint: slang $* clean"; else echo "lint: slang $* FAILED"; fi; \
+	exit $$status
+
 test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
+
+# Throughput runs of 2,000 blocks at every setting, outside CI
+long:
+	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --jobs $(JOBS)
+
+PYCHECK_RUNS := pycheck-tables pycheck-encoder pycheck-drop pycheck-margin
+
+.PHONY: $(PYCHECK_RUNS)
 
 pycheck:
 	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin"
 	@mkdir -p $(BUILD_DIR)/pycheck
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(PYCHECK_RUNS)
+
+pycheck-tables:
 	$(SIM_RUN) siso 5 +dump_single=$(BUILD_DIR)/pycheck/single.txt
 	$(PYTHON) dv/py/check_code_tables.py --single-dump $(BUILD_DIR)/pycheck/single.txt
+
+pycheck-encoder:
 	$(SIM_RUN) tx 5 +tx_dump=$(BUILD_DIR)/pycheck/tx.txt
 	$(PYTHON) dv/py/check_encoder.py --tx-dump $(BUILD_DIR)/pycheck/tx.txt
+
+pycheck-drop:
 	$(PYTHON) dv/py/drop_margin.py
+
+pycheck-margin:
 	$(PYTHON) dv/py/table_margin.py
 
 elab:
@@ -93,7 +121,7 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py check-lines --table dv/mutants/table.tsv --table dv/mutants/framer_bugs.tsv
-	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --bugs dv/mutants/framer_bugs.tsv --runner $(MUTANT_RUN) --ci
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --bugs dv/mutants/framer_bugs.tsv --runner $(MUTANT_RUN) --jobs $(JOBS) --ci
 
 synth:
 	$(SYNTH_TOP)
@@ -116,6 +144,9 @@ accuracy:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Run the pattern rules of parallel steps every time
+FORCE:
 
 include dv/mutants/equiv/equiv.mk
 
