@@ -182,12 +182,12 @@ def build(key, build_dir, threads):
 
 def run(entry, executable, build_dir, timeout):
     # Start from the zero state, because Verilator would randomize the testbench too
-    test, seed, _ = entry
+    test, seed, _, extra = entry
     run_dir = os.path.join(build_dir, "runs", f"{test}.{seed}")
     shutil.rmtree(run_dir, ignore_errors=True)
     os.makedirs(run_dir)
     data = os.path.join(run_dir, "coverage.dat")
-    command = [executable, f"+verilator+seed+{seed}", f"+seed={seed}", *plusargs(test),
+    command = [executable, f"+verilator+seed+{seed}", f"+seed={seed}", *plusargs(test), *extra,
                f"+verilator+coverage+file+{data}"]
     start = time.time()
     log_file = os.path.join(run_dir, "sim.log")
@@ -443,6 +443,9 @@ def main():
     parser.add_argument("--skip", default="", help="comma-separated test names or prefixes ending in *")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SIM_TIMEOUT", "3600")))
     parser.add_argument("--report-only", action="store_true", help="reuse the runs of the last call")
+    parser.add_argument("--test-logs", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
+                                                            "sim"),
+                        help="logs of make test, read for the cover points of the tests left out")
     args = parser.parse_args()
 
     started = time.time()
@@ -455,8 +458,9 @@ def main():
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
     skipped = sorted({e[0] for e in entries if skip_test(e[0], args.skip)})
+    skipped_entries = [e for e in entries if e[0] in skipped]
     if skipped:
-        log("coverage: leaving out " + ", ".join(skipped))
+        log("coverage: leaving out " + ", ".join(skipped) + f", whose cover points come from {args.test_logs}")
         entries = [e for e in entries if e[0] not in skipped]
     if not entries:
         log("coverage: no tests selected")
@@ -610,6 +614,26 @@ def main():
             cover_totals[name] = cover_totals.get(name, 0) + count
             counts[name] = max(counts.get(name, 0), count)
     top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
+
+    # Take the cover points of the tests left out from their runs in make test, which must have passed
+    from_logs = set()
+    for test, seed, *_ in skipped_entries:
+        log_file = os.path.join(args.test_logs, f"{test}.{seed}", "sim.log")
+        passed, covers = read_log(log_file)
+        if not passed:
+            if test not in known:
+                failed.add(test)
+                problems.append(f"{test} seed {seed}: no passing run in {log_file}")
+            else:
+                known_failed.add(test)
+            continue
+        from_logs.add(test)
+        counts = cover_by_test.setdefault(test, {})
+        for name, count in covers.items():
+            counts[name] = max(counts.get(name, 0), count)
+    failed_logs = {test for test, *_ in skipped_entries if test in failed}
+    for test in failed_logs:
+        cover_by_test.pop(test, None)
     cover_rows = []
     for point, minimum, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
         for test in tests:
@@ -619,6 +643,8 @@ def main():
             if test in cover_by_test:
                 count = cover_by_test[test].get(point, 0)
                 state = "hit" if count >= minimum else "MISS"
+                if test in from_logs:
+                    count = f"{count} (make test)"
             elif test in known_failed:
                 count, state = "-", "known failure"
             elif test in failed:

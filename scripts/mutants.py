@@ -10,6 +10,9 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+from run_tests import Processors  # noqa: E402
+
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
 # Unit name, its RTL files (by prefix) and the unit test that must catch its mutants
@@ -23,6 +26,9 @@ UNITS = {
     "regs":     ("rtl/imt_regs", "regs"),
     "tx":       ("rtl/imt_tx", "tx"),
 }
+
+# Unit tests from the longest, so that the short ones fill in around them
+SLOW_TESTS = ["framer", "siso", "iter_ctl", "cond"]
 
 # Fixed operator list: pattern, replacement
 OPERATORS = [
@@ -192,13 +198,17 @@ def apply_copy(row, work):
     return patch_line(work, row)
 
 
-def run_row(row, runner, build):
+def run_row(row, runner, build, processors):
     work = os.path.join(build, "mutants", row["id"])
     applied = apply_copy(row, work)
     if isinstance(applied, str):
         return row, applied, None
-    proc = subprocess.run([os.path.join(ROOT, runner), work, row["test"]],
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    cpu = processors.take()
+    try:
+        proc = subprocess.run(processors.pinned(cpu, [os.path.join(ROOT, runner), work, row["test"]]),
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    finally:
+        processors.give(cpu)
     verdict = proc.stdout.strip().splitlines()[-1] if proc.stdout.strip() else "NO_RESULT"
     return row, verdict.split()[0], applied
 
@@ -242,36 +252,42 @@ def run(args):
     if bugs:
         print(f"mutants: {len(bugs)} deliberate test bugs from {', '.join(args.bugs)}")
     counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "undecided", "other"), 0)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), rows):
-            note = ""
-            if applied is not None and str(applied) != row["line"]:
-                print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
-            if verdict == "KILLED":
-                counts["killed"] += 1
-            elif verdict == "SURVIVED" and row["id"] in equivalent:
-                verdict, note = "EQUIVALENT", equivalent[row["id"]]
-                counts["equivalent"] += 1
-            elif verdict == "SURVIVED" and row["id"] in waived:
-                verdict, note = "WAIVED", waived[row["id"]]
-                counts["waived"] += 1
-            elif verdict == "SURVIVED":
-                counts["survived"] += 1
-            elif verdict in ("NOT_BUILT", "LINE_GONE"):
-                counts["other"] += 1
-            else:
-                # A wall-clock time-out or a run without a verdict decides nothing
-                counts["undecided"] += 1
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
-                  flush=True)
+
+    # Run the table and the test bugs in one pool, the units with the longest tests first
+    processors = Processors(args.jobs)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    order = sorted(rows + bugs, key=lambda r: SLOW_TESTS.index(r["test"]) if r["test"] in SLOW_TESTS
+                   else len(SLOW_TESTS))
+    futures = {id(r): pool.submit(run_row, r, args.runner, build, processors) for r in order}
+    for row, verdict, applied in (futures[id(r)].result() for r in rows):
+        note = ""
+        if applied is not None and str(applied) != row["line"]:
+            print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
+        if verdict == "KILLED":
+            counts["killed"] += 1
+        elif verdict == "SURVIVED" and row["id"] in equivalent:
+            verdict, note = "EQUIVALENT", equivalent[row["id"]]
+            counts["equivalent"] += 1
+        elif verdict == "SURVIVED" and row["id"] in waived:
+            verdict, note = "WAIVED", waived[row["id"]]
+            counts["waived"] += 1
+        elif verdict == "SURVIVED":
+            counts["survived"] += 1
+        elif verdict in ("NOT_BUILT", "LINE_GONE"):
+            counts["other"] += 1
+        else:
+            # A wall-clock time-out or a run without a verdict decides nothing
+            counts["undecided"] += 1
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
+              flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['undecided']} undecided, {counts['other']} gone or not built")
 
     # A test bug must be caught by its test: no proof or waiver stands in for that
     missed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), bugs):
+    with pool:
+        for row, verdict, applied in (futures[id(r)].result() for r in bugs):
             if applied is not None and str(applied) != row["line"]:
                 print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
             caught = verdict == "KILLED"
@@ -411,7 +427,7 @@ def main():
     r.add_argument("--units-file", default=os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     r.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
     r.add_argument("--equivalent", default=EQUIVALENT)
-    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    r.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     r.add_argument("--ci", action="store_true")
     r.add_argument("--bugs", action="append",
                    help="table of deliberate test bugs, each run against its test; may repeat")
@@ -419,7 +435,7 @@ def main():
     e.add_argument("--table", required=True)
     e.add_argument("--equivalent", default=EQUIVALENT)
     e.add_argument("--ids", help="comma-separated ids, all listed ones if omitted")
-    e.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    e.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     c = sub.add_parser("check-lines", help="fail on a row whose line does not hold its old text")
     c.add_argument("--table", action="append", required=True, help="table to check; may repeat")
     c.add_argument("--update", action="store_true",

@@ -4,8 +4,10 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -23,14 +25,40 @@ def read_list(path):
             name = words[0]
             seeds = [1]
             random_init = ""
+            plusargs = []
             for word in words[1:]:
                 if word.startswith("seeds="):
                     seeds = [int(s) for s in word[6:].split(",")]
                 elif word.startswith("random_init="):
                     random_init = word[12:]
+                elif word.startswith("+"):
+                    plusargs.append(word)
+                else:
+                    raise SystemExit(f"{path}: cannot read '{word}' of test {name}")
             for seed in seeds:
-                entries.append((name, seed, random_init))
+                entries.append((name, seed, random_init, tuple(plusargs)))
     return entries
+
+
+class Processors:
+    """Hand each job a processor of its own, so that one simulation never spreads its threads
+    over the processors of the others. With more jobs than processors they share in turn."""
+
+    def __init__(self, jobs):
+        allowed = sorted(os.sched_getaffinity(0))
+        self.free = [allowed[i % len(allowed)] for i in range(jobs)]
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            return self.free.pop(0)
+
+    def give(self, cpu):
+        with self.lock:
+            self.free.append(cpu)
+
+    def pinned(self, cpu, command):
+        return ["taskset", "-c", str(cpu), *command] if shutil.which("taskset") else command
 
 
 def read_known(path):
@@ -61,14 +89,18 @@ def speed(name, seed, seconds):
     return f", {cycles} cycles, {cycles / max(seconds, 1e-3):.0f} cycles/s with compile"
 
 
-def run_one(entry, runner):
-    name, seed, random_init = entry
+def run_one(entry, runner, processors):
+    name, seed, random_init, plusargs = entry
     env = dict(os.environ)
     if random_init:
         env["SIM_RANDOM_INIT"] = random_init
     start = time.time()
-    proc = subprocess.run([runner, name, str(seed)], cwd=ROOT, env=env,
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    cpu = processors.take()
+    try:
+        proc = subprocess.run(processors.pinned(cpu, [runner, name, str(seed), *plusargs]), cwd=ROOT, env=env,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    finally:
+        processors.give(cpu)
     return name, seed, proc.returncode, proc.stdout, time.time() - start
 
 
@@ -77,7 +109,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
     parser.add_argument("--runner", default=os.path.join(ROOT, "tools", "sim.sh"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", default="")
     args = parser.parse_args()
 
@@ -92,8 +124,9 @@ def main():
 
     passed = failed = expected = 0
     print(f"running {len(entries)} tests on {args.jobs} jobs")
+    processors = Processors(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, e, args.runner) for e in entries]
+        futures = [pool.submit(run_one, e, args.runner, processors) for e in entries]
         for future in concurrent.futures.as_completed(futures):
             name, seed, code, output, seconds = future.result()
             if code == 0:
