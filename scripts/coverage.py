@@ -616,8 +616,12 @@ def main():
     top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
 
     # Take the cover points of the tests left out from their runs in make test, which must have passed
+    required = required_points(os.path.join(ROOT, "doc", "verification.rst"))
+    planned = {test for _, _, tests in required for test in tests}
     from_logs = set()
     for test, seed, *_ in skipped_entries:
+        if test not in planned:
+            continue
         log_file = os.path.join(args.test_logs, f"{test}.{seed}", "sim.log")
         passed, covers = read_log(log_file)
         if not passed:
@@ -635,7 +639,7 @@ def main():
     for test in failed_logs:
         cover_by_test.pop(test, None)
     cover_rows = []
-    for point, minimum, tests in required_points(os.path.join(ROOT, "doc", "verification.rst")):
+    for point, minimum, tests in required:
         for test in tests:
             if test not in listed:
                 problems.append(f"cover point {point} is required by {test}, which is not in the test list")
