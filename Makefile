@@ -20,30 +20,48 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
 FORMAT_FILES := $(sort $(wildcard rtl/*.v rtl/lib/*.v rtl/macros/*.v))
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci lint test long pycheck elab mutants synth pnr coverage formal accuracy clean
+.PHONY: all ci ci-lane lint test long pycheck elab mutants synth pnr coverage formal accuracy clean
 
 all: lint test elab
 
-CI_STEPS := lint test pycheck elab formal mutants coverage
+# CI runs in two lanes side by side, so that each lane fills the processors that the
+# other leaves idle in its tail. Coverage follows the tests, whose logs it reads.
+CI_LANE_TESTS := lint test pycheck elab coverage
+CI_LANE_PROOFS := formal equiv mutants
+CI_STEPS := $(CI_LANE_TESTS) $(CI_LANE_PROOFS)
 CI_TIME = /usr/bin/time -f "%e %U %S" -o $(BUILD_DIR)/ci/$$step.time
 
-# Time each step in wall and processor seconds, and go on after a failure so that every
-# step reports
 ci:
 	@mkdir -p $(BUILD_DIR)/ci
-	@status=0; \
+	@rm -f $(BUILD_DIR)/ci/*.time $(BUILD_DIR)/ci/*.status
+	@echo "ci: $(JOBS) jobs a lane, lanes: $(CI_LANE_TESTS); $(CI_LANE_PROOFS)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory ci-lane CI_LANE="$(CI_LANE_TESTS)" & tests=$$!; \
+	$(MAKE) --no-print-directory ci-lane CI_LANE="$(CI_LANE_PROOFS)" & proofs=$$!; \
+	wait $$tests; wait $$proofs; \
+	echo "ci: step times, wall and processor seconds"; \
+	status=0; \
 	for step in $(CI_STEPS); do \
-	  echo "ci: step $$step on $(JOBS) jobs"; \
-	  $(CI_TIME) $(MAKE) --no-print-directory $$step || { status=1; echo "ci: step $$step FAILED"; }; \
+	  if [ ! -s $(BUILD_DIR)/ci/$$step.time ] || [ "$$(cat $(BUILD_DIR)/ci/$$step.status 2>/dev/null)" != 0 ]; then \
+	    status=1; result=FAILED; \
+	  else \
+	    result=passed; \
+	  fi; \
+	  tail -n 1 $(BUILD_DIR)/ci/$$step.time 2>/dev/null | \
+	    awk -v step=$$step -v result=$$result '{ printf "ci-time: %-9s wall %6.0f s  processor %6.0f s  %s\n", step, $$1, $$2 + $$3, result }'; \
+	done; \
+	echo "ci-time: total wall $$(( $$(date +%s) - start )) s on $(JOBS) processors"; \
+	exit $$status
+
+# Run the steps of one lane in turn, each timed, and mark every output line with its step
+ci-lane:
+	@for step in $(CI_LANE); do \
+	  echo "ci: step $$step"; \
+	  { $(CI_TIME) $(MAKE) --no-print-directory $$step EQUIV_FIRST=; echo $$? > $(BUILD_DIR)/ci/$$step.status; } 2>&1 | \
+	    sed -u "s/^/[$$step] /"; \
 	  tail -n 1 $(BUILD_DIR)/ci/$$step.time | \
 	    awk -v step=$$step '{ printf "ci-time: %s wall %.0f s, processor %.0f s\n", step, $$1, $$2 + $$3 }'; \
-	done; \
-	echo "ci: step times"; \
-	for step in $(CI_STEPS); do \
-	  tail -n 1 $(BUILD_DIR)/ci/$$step.time | \
-	    awk -v step=$$step '{ printf "ci-time: %-9s wall %6.0f s  processor %6.0f s\n", step, $$1, $$2 + $$3 }'; \
-	done; \
-	exit $$status
+	done
 
 # The format check runs first and reports every file that differs from the formatter's
 # output, and the target fails on any of them after the linters have run.

@@ -436,7 +436,7 @@ def main():
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
                                                         "coverage"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="builds and runs at once")
     parser.add_argument("--threads", type=int, default=2, help="threads of one build")
     parser.add_argument("--only", default="", help="comma-separated test names")

@@ -5,5 +5,7 @@
 equiv:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants/table.tsv --jobs $(JOBS)
 
-# Rerun the proofs before the mutants that rely on them
-mutants: equiv
+# Rerun the proofs before the mutants that rely on them, unless the caller has just run them
+# as a step of its own
+EQUIV_FIRST ?= equiv
+mutants: $(EQUIV_FIRST)
