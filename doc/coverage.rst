@@ -12,8 +12,9 @@ design.
 Running
 -------
 
-You run the whole measurement with ``make coverage``, which calls
-``scripts/coverage.py``. ``make ci`` runs it after the other CI targets. The
+You run the measurement with ``make coverage``, which calls
+``scripts/coverage.py``. ``make ci`` runs it after ``make test``, whose logs
+it reads for the cover points of the tests it leaves out. The
 builds and runs go to ``$(BUILD_DIR)/coverage``. The script prints the
 commit it measures, one line per build and per run, then the tables below,
 and writes them to ``report.txt`` with the merged data (``merged.dat``) and
@@ -28,11 +29,17 @@ annotated sources (``annotated/``) beside it.
      - Processor slots of the call (``--jobs``), the number of cores by
        default. A build takes ``COVERAGE_THREADS`` slots and a run takes one.
    * - ``COVERAGE_THREADS``
-     - Threads of one build (``--threads``), 4 by default. They compile the
-       C++ of one testbench in parallel.
+     - Threads of one build (``--threads``), 4 by default and never more
+       than ``JOBS``. They compile the C++ of one testbench in parallel.
    * - ``COVERAGE_SKIP``
-     - Tests left out (``--skip``), names or prefixes ending in ``*``.
-       ``top_long*`` by default.
+     - Tests left out (``--skip``), names or prefixes ending in ``*``. By
+       default the throughput runs (``top_long*``), top_zero_rows1 to
+       top_zero_rows7 and top_zero_mag4. ``make coverage-full`` leaves out
+       the throughput runs alone.
+   * - ``--test-logs DIR``
+     - Logs of ``make test`` (``$(BUILD_DIR)/sim`` by default). The cover
+       points of a test that is left out and named in the test plan are read
+       from its runs there, which must have passed.
    * - ``--only siso,framer``
      - Measures the named tests alone. The targets and cover points are
        still checked, so such a call fails.
@@ -52,8 +59,14 @@ while the call is in progress. A file that carries coverage points in a
 built model but none in the passing runs also fails it. Only passing runs
 are merged. A test of ``dv/known_failures.list`` that fails is reported with
 its reason and does not fail the call, but its data and cover points are
-left out. A cover point required of a test that was not run, for example
-one left out with ``COVERAGE_SKIP``, fails the call.
+left out. A cover point required of a test that was not run in either
+simulator, or whose log in ``make test`` is missing or did not pass, fails
+the call.
+
+The all-zero runs from start rows 16 to 127 and at LLR magnitude 4 take the
+same lines and branch arms as top_zero_rows0, at other start rows, so
+``make coverage`` leaves them out to keep CI within its time. Their cover
+points still count, from their runs in ``make test``.
 
 What is counted
 ---------------

@@ -562,7 +562,11 @@ the random start lanes are drawn among those where such an order exists.
      - edge_run_132 (2), long_run (6)
 
 The long run takes its settings from ``+settings``, and each variant is a
-test of its own so that they run in parallel.
+test of its own so that they run in parallel. ``make test`` runs top_long
+for the whole 2,000 blocks and the four variants for 400 blocks each
+(``+blocks=400`` in ``dv/tests.list``), which keeps CI within its time. You
+run all five for 2,000 blocks with ``make long``, from
+``dv/tests_long.list``.
 
 .. list-table::
    :header-rows: 1
@@ -683,8 +687,8 @@ above.
 Results
 -------
 
-Every test of ``dv/tests.list`` runs in ``make test`` on the seeds and start
-states that the list gives, and the README gives the result of the release's
+Every test of ``dv/tests.list`` runs in ``make test`` on the seeds, start
+states and plusargs that the list gives, and the README gives the result of the release's
 regression. Before the lane rule for positions with reliability
 0, ``top_random_long`` failed as a known issue: on a clean channel, a block
 with one erasure burst and pass tables far above their reset values decoded
