@@ -1,8 +1,8 @@
 # Tool commands for the project's make targets
 
 SIM_RUN      := tools/sim.sh
-ELAB_CMD      = gatesyn lint --top imt_top --rules chip --no-latches \
-                --blackbox fakeram7_64x256 -f rtl/imt_top.f
+ELAB_CMD      = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
+                --blackbox fakeram7_64x256 -f $(ELAB_LIST)
 SYNTH_TOP    := tools/synth_top.sh
 MUTANT_RUN   := tools/mutant_run.sh
 PNR_UNIT     := tools/pnr_unit.sh
