@@ -10,7 +10,13 @@ export BUILD_DIR
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-LINT_TOPS := imt_top imt_siso_lane imt_blk_bank
+LINT_TOPS := imt_top imt_siso_lane imt_blk_bank imt_crx_top
+
+# File list of each linted top, the FEC's by default
+LINT_LIST = $(if $(filter imt_crx_%,$(1)),rtl/imt_crx_top.f,rtl/imt_top.f)
+
+# Tops that the elaboration check reads, each with its file list
+ELAB_TOPS := imt_top:rtl/imt_top.f imt_crx_top:rtl/imt_crx_top.f
 
 # Layout units, small to large, with the framer and output unit last
 PNR_UNITS ?= imt_ram_sp imt_blk_ibuf imt_regs imt_tx imt_iter_ctl imt_llr_cond \
@@ -20,7 +26,7 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
 FORMAT_FILES := $(sort $(wildcard rtl/*.v rtl/lib/*.v rtl/macros/*.v))
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all ci ci-lane lint test long pycheck elab mutants synth pnr coverage formal accuracy clean
+.PHONY: all ci ci-lane lint test long pycheck elab elab-one mutants synth synth-crx pnr coverage formal accuracy clean
 
 all: lint test elab
 
@@ -89,13 +95,13 @@ LINT_RUNS := $(addprefix lint-verilator-,$(LINT_TOPS)) $(addprefix lint-slang-,$
 
 # Print each linter's report whole when it ends, so parallel reports do not interleave
 lint-verilator-%: FORCE
-	@$(VERILATOR_LINT) -f rtl/imt_top.f --top-module $* > $(BUILD_DIR)/lint/verilator_$*.log 2>&1; \
+	@$(VERILATOR_LINT) -f $(call LINT_LIST,$*) --top-module $* > $(BUILD_DIR)/lint/verilator_$*.log 2>&1; \
 	status=$$?; cat $(BUILD_DIR)/lint/verilator_$*.log; \
 	if [ $$status = 0 ]; then echo "lint: verilator $* clean"; else echo "lint: verilator $* FAILED"; fi; \
 	exit $$status
 
 lint-slang-%: FORCE
-	@slang -q -f rtl/imt_top.f --top $* > $(BUILD_DIR)/lint/slang_$*.log 2>&1; \
+	@slang -q -f $(call LINT_LIST,$*) --top $* > $(BUILD_DIR)/lint/slang_$*.log 2>&1; \
 	status=$$?; cat $(BUILD_DIR)/lint/slang_$*.log; \
 	if [ $$status = 0 ]; then echo "lint: slang $* clean"; else echo "lint: slang $* FAILED"; fi; \
 	exit $$status
@@ -131,11 +137,18 @@ pycheck-margin:
 	$(PYTHON) dv/py/table_margin.py
 
 elab:
-	@echo "elab: synthesis reads the whole design"
+	@echo "elab: synthesis reads each whole design"
 	@mkdir -p $(BUILD_DIR)/elab
-	$(ELAB_CMD) > $(BUILD_DIR)/elab/elab.log 2>&1 || { cat $(BUILD_DIR)/elab/elab.log; exit 1; }
-	@cat $(BUILD_DIR)/elab/elab.log
+	@for pair in $(ELAB_TOPS); do \
+	  top=$${pair%%:*}; list=$${pair#*:}; \
+	  echo "elab: $$top"; \
+	  $(MAKE) --no-print-directory elab-one ELAB_TOP=$$top ELAB_LIST=$$list || exit 1; \
+	done
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+elab-one:
+	$(ELAB_CMD) > $(BUILD_DIR)/elab/$(ELAB_TOP).log 2>&1 || { cat $(BUILD_DIR)/elab/$(ELAB_TOP).log; exit 1; }
+	@cat $(BUILD_DIR)/elab/$(ELAB_TOP).log
 
 mutants:
 	$(PYTHON) scripts/mutants.py check-lines --table dv/mutants/table.tsv --table dv/mutants/framer_bugs.tsv
@@ -143,6 +156,10 @@ mutants:
 
 synth:
 	$(SYNTH_TOP)
+
+# The receiver alone; its adaptation holds its word-indexed delay memories in registers
+synth-crx:
+	SYNTH_MEMORY_LIMIT=65536 $(SYNTH_TOP) imt_crx_top rtl/imt_crx_top.f
 
 pnr:
 	@echo "pnr: layout of $(PNR_UNITS)"
