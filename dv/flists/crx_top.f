@@ -2,7 +2,6 @@
 +incdir+dv/crx/model
 +incdir+dv/crx/tb
 +incdir+dv/crx/tests
-+define+CRX_TOP_LATENCY=30
 +define+CRX_TOP_LOCK_LEAD=6
 -f rtl/imt_crx_top.f
 dv/checkers/imt_chk_pkg.sv

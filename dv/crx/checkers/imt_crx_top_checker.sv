@@ -123,15 +123,12 @@ module imt_crx_top_checker #(
       crx_out_erase != 8'hff);
 endmodule
 
-`ifndef CRX_TOP_LATENCY
-`define CRX_TOP_LATENCY 30
-`endif
 `ifndef CRX_TOP_LOCK_LEAD
 `define CRX_TOP_LOCK_LEAD 6
 `endif
 
 bind imt_crx_top imt_crx_top_checker #(
-    .LATENCY  (`CRX_TOP_LATENCY),
+    .LATENCY  (CRX_OUT_LAT),
     .LOCK_LEAD(`CRX_TOP_LOCK_LEAD)
 ) u_imt_crx_top_checker (
     .clk          (clk),

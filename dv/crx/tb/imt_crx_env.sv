@@ -27,6 +27,9 @@ class imt_crx_env;
   int                 push_cycle[$];
   int                 pushed;
 
+  // Cycles from a word's acceptance to the pilot unit's release of the word five before it
+  int                 release_delay = 24;
+
   // crx_lock as it was when each output word was released by the pilot unit
   int                 lock_lead = 6;
   bit                 lock_history[$];
@@ -37,6 +40,7 @@ class imt_crx_env;
   bit                 running[2];
   int                 run_start[2];
   int                 resets_in_traffic[2];
+  bit                 outputs_uncounted;
   int                 first_cycle_accesses[2];
 
   // Words per accepted input, for coverage
@@ -163,6 +167,16 @@ class imt_crx_env;
     bit [1:0] pins;
     bit entered_reset[2];
 
+    // Output words of the cycles in which presetn makes the counters lose events are not counted
+    begin
+      bit lost;
+      lost = sampled[PRESET][0] !== 1'b1 || sampled[PRESET][1] !== 1'b1;
+      if (lost != outputs_uncounted) begin
+        model.count_outputs(!lost);
+        outputs_uncounted = lost;
+      end
+    end
+
     // Follow the reset synchronizers: a domain runs two cycles after its pin is sampled high
     pins = {vif.mon.crx_rst_n, vif.mon.presetn};
     for (int d = 0; d < 2; d++) begin
@@ -183,6 +197,13 @@ class imt_crx_env;
     // Resets reach the model as the domain enters them
     if (entered_reset[PRESET]) model.reset_registers();
     if (entered_reset[DATAPATH]) begin
+      // Words not yet at the input unit's output never reach the model. The releases of pushed words
+      // whose pilot-unit release cycle (acceptance + release_delay) is not before this cycle never happen.
+      int releases;
+      releases = 0;
+      for (int i = 0; i < pushed && i < sb.accept_cycle.size(); i++)
+        if (sb.accept_cycle[i] + release_delay >= cycle) releases++;
+      model.cancel_in_flight(0, releases);
       to_push.delete();
       push_cycle.delete();
       pushed = 0;

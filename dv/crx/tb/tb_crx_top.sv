@@ -85,7 +85,7 @@ module tb_crx_top;
       $display("TEST FAILED");
       $finish;
     end
-    test.latency_required = `CRX_TOP_LATENCY;
+    test.latency_required = CRX_OUT_LAT;
     test.lock_lead = `CRX_TOP_LOCK_LEAD;
     test.run();
   end

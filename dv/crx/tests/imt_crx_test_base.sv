@@ -186,6 +186,11 @@ class imt_crx_test;
     env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
     env.apb.read(CRX_REG_ACQ_WORDS, value, 1);
     env.apb.read(CRX_REG_PILOT, value, 1);
+    env.apb.read(CRX_REG_ADAPT, value, 1);
+    env.apb.read(CRX_REG_FREQ_LOOP, value, 1);
+    env.apb.read(CRX_REG_PHASE, value, 1);
+    env.apb.read(CRX_REG_DEMAP, value, 1);
+    env.apb.read(CRX_REG_INPUT, value, 1);
   endtask
 
   // Slip counter as the model sees it at the end
