@@ -548,7 +548,14 @@ simulator, seed 1, one run at a time on a shared two-core machine, with the
      - about 110
 
 In every run the latency was 30 cycles and every output word and register
-equalled the model, except the counters of crx_top_resets. The receiver with
+equalled the model, except the counters of crx_top_resets.
+
+On the later merge 6520c76 the design and the model differ from the first
+locked words on (crx_top_clean seed 1: output word 4,416, and NOISE by one
+step), so every test that locks fails there until that is settled. On that
+merge crx_top_static_loop holds lock, crx_top_step seed 3 keeps every step
+within 9 flags, and the counters of crx_top_resets equal the model's, while
+the input unit's a_in_latency assertion still fires at its datapath reset. The receiver with
 the model runs at 500 to 1,000 words per second in the simulator, and the
 system test with the FEC at about 75 words per second. The system test's
 long entry (200 blocks on the reference channel at 15 dB) has not been run.
