@@ -559,7 +559,8 @@ the input unit's a_in_latency assertion still fires at its datapath reset. The r
 the model runs at 500 to 1,000 words per second in the simulator, and the
 system test with the FEC at about 75 words per second. The system test's
 long entry (200 blocks on the reference channel at 15 dB) has not been run.
-The testbench builds in Verilator only once the model package does: the
-model's phase-search file passes actuals of another type to ``ref``
-arguments, which Verilator refuses. With a stand-in for the design and the
-model's first version, the testbench itself built and ran in Verilator.
+Verilator (``--binary --timing --assert``) builds the top-level testbench
+with the design, the model and every bound checker in about 5 minutes and
+ran crx_top_static at about 2,500 words per second, every word equal to the
+model. A sampling phase for the acquisition runs can be set with
+``+phase_msym=N`` (thousandths of a symbol).

@@ -575,6 +575,7 @@ class imt_crx_test_acquire extends imt_crx_test;
           freq_khz inside {[-500000 : 500000]};
         })
       $fatal(1, "channel settings did not randomize");
+    void'($value$plusargs("phase_msym=%d", chan.phase_msym));
     cma_words = CRX_CMA_WORDS_DEFAULT;
     acquire_limit = 40000;
     span = 2000;
