@@ -367,9 +367,10 @@ the long runs and the system test, which use the reset settings.
      - Offset +-200 MHz, 200 kHz, 18 dB
      - Lock within 12,000 words
    * - crx_top_slip
-     - 50 degree step at a word boundary after lock; the twin pauses 40
-       cycles right after that word (design review RX1)
-     - Twin words equal, exactly one confirmed slip in the model
+     - 50 degree step at a word boundary after lock, and 200 words later a
+       quarter turn inside a word; the twin pauses 40 cycles right after
+       each of these words (design review RX1)
+     - Twin words equal, exactly two confirmed slips in the model
    * - crx_top_step
      - Twelve quarter turns at symbol positions across the word, 100 words
        apart (design review RX2)
@@ -472,6 +473,7 @@ simulator, seed 1, one run at a time on a shared two-core machine, with the
      - 10.8
    * - crx_top_slip
      - pass: one confirmed slip, the twin with the pause equal word for word
+       (before the quarter turn was added)
      - 5,247
      - 14.5
    * - crx_top_step

@@ -134,7 +134,7 @@ class imt_crx_test_slip extends imt_crx_test;
       $fatal(1, "channel settings did not randomize");
     span = 800;
     twin_gap_percent = 0;
-    required_slips = 1;
+    required_slips = 2;
   endfunction
 
   virtual function void place();
@@ -154,6 +154,16 @@ class imt_crx_test_slip extends imt_crx_test;
     env.twin_drv.pause_after[slip_word+1] = 40;
     $display("%s: forced slip of %0d mdeg at word %0d, the gapped receiver pauses 40 cycles after it", name,
              ev.angle_mdeg, slip_word);
+
+    // A quarter-turn channel step inside a later word, with the same pause after it
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = slip_word + 200;
+    ev.sample = $urandom_range(0, 41);
+    ev.angle_mdeg = 90000;
+    env.add_event(ev);
+    env.twin_drv.pause_after[ev.word+1] = 40;
+    $display("%s: %s, the gapped receiver pauses 40 cycles after it", name, ev.describe());
   endfunction
 endclass
 
