@@ -2,7 +2,7 @@
 
 class imt_crx_bps_model;
   localparam int DIST_OFFSET = 512;
-  localparam int OUTLIER_FLOOR = 1536;
+  localparam int OUTLIER_FLOOR = CRX_BPS_FLOOR;
 
   int  rot_c[CRX_BPS_PHASES];
   int  rot_s[CRX_BPS_PHASES];

@@ -4,6 +4,7 @@ package imt_crx_model_pkg;
   `include "imt_crx_params.vh"
   `include "imt_crx_regmap.vh"
   `include "imt_crx_demap.vh"
+  `include "imt_crx_bps.vh"
   `include "imt_crx_conv.sv"
   `include "imt_crx_cfg.sv"
   `include "imt_crx_words.sv"
