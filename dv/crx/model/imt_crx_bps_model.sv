@@ -73,8 +73,7 @@ class imt_crx_bps_model;
       for (int b = 0; b < CRX_BPS_PHASES; b++) begin
         x_i = r_i * rot_c[b] + r_q * rot_s[b];
         x_q = r_q * rot_c[b] - r_i * rot_s[b];
-        m = dist2[((x_i + 32 - (x_i < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET]
-          + dist2[((x_q + 32 - (x_q < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET];
+        m = dist2[((x_i + 32) >>> 6) + DIST_OFFSET] + dist2[((x_q + 32) >>> 6) + DIST_OFFSET];
         sums[b] += m > 511 ? 511 : m;
       end
     end
