@@ -188,11 +188,23 @@ class imt_crx_nco_model;
       b_i = crx_rnd_int(sym_q[2*i], 3);
       d_r = a_r * b_r + a_i * b_i;
       d_i = a_i * b_r - a_r * b_i;
+
+      // Leave out pairs with a symbol on the middle ring
+      if (middle_ring(a_r, a_i) || middle_ring(b_r, b_i)) begin
+        d_r = 0;
+        d_i = 0;
+      end
       e_r = crx_sat_long(crx_rnd(d_r * d_r - d_i * d_i, 6), 32767);
       e_i = crx_sat_long(crx_rnd(2 * d_r * d_i, 6), 32767);
       det_r[index] += crx_rnd(e_r * e_r - e_i * e_i, 10);
       det_i[index] += crx_rnd(2 * e_r * e_i, 10);
     end
+  endfunction
+
+  static function bit middle_ring(int value_r, int value_i);
+    int power;
+    power = value_r * value_r + value_i * value_i;
+    return power > 96 && power < 224;
   endfunction
 
   // Slope of a released word; locked is acq_locked in its release cycle
