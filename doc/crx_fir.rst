@@ -295,10 +295,9 @@ one file). No layout was run.
 
 The product registers are about 45,000 of the equalizer's flip-flops.
 
-The synthesized netlists of ``imt_crx_in`` and of one symbol tree
-(``imt_crx_fir_sym``, synthesized alone) were proved equivalent to their RTL
-by the equivalence checker (``tools/equiv_unit.sh UNIT LIST``, 250 s and
-18 s). The whole equalizer was not run through it.
+The synthesized netlists of ``imt_crx_in`` and of the whole
+``imt_crx_fir`` were proved equivalent to their RTL by the equivalence
+checker (``tools/equiv_unit.sh UNIT LIST``, 250 s and 808 s).
 
 Ports
 ~~~~~
