@@ -23,18 +23,21 @@ module imt_crx_fir_checker (
   localparam logic [CRX_TAP_W-1:0] TAP_MIN = 12'h800;
   localparam logic [CRX_SYM_W-1:0] SYM_MIN = 10'h200;
 
+  logic [CRX_FIR_STAGES-1:0] chk_valid;
   logic [CRX_TAG_W-1:0] chk_in_tag;
   logic [CRX_TAG_W-1:0] chk_out_tag;
   logic                 ext_has_min;
   logic                 taps_have_min;
   logic                 out_has_min;
 
-  // Count words in and out apart from the unit
+  // Follow the words and count them in and out apart from the unit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chk_valid <= '0;
       chk_in_tag <= '0;
       chk_out_tag <= '0;
     end else begin
+      chk_valid <= {chk_valid[CRX_FIR_STAGES-2:0], in_valid};
       if (in_valid) chk_in_tag <= in_tag + 1'b1;
       if (fir_valid) chk_out_tag <= fir_tag + 1'b1;
     end
@@ -58,10 +61,10 @@ module imt_crx_fir_checker (
   end
 
   // One word out per word in, at the stated latency, with its tag and flags
+  // The expected valid bits run in a shift register that the reset clears, because words
+  // inside the unit are lost when the reset is asserted, also at a clock edge.
   a_fir_latency: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    in_valid |-> ##CRX_FIR_STAGES fir_valid);
-  a_fir_no_extra: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    fir_valid |-> $past(in_valid, CRX_FIR_STAGES));
+    fir_valid == chk_valid[CRX_FIR_STAGES-1]);
   a_fir_tag_flags: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     fir_valid |-> fir_tag == $past(in_tag, CRX_FIR_STAGES) && fir_flags == $past(in_flags, CRX_FIR_STAGES));
 

@@ -19,11 +19,18 @@ module imt_crx_in_checker (
   localparam int HIST_W = CRX_HIST * CRX_SAMPLE_W;
   localparam logic [CRX_ADC_W-1:0] ADC_MIN = 8'h80;
 
+  logic [CRX_IN_STAGES-1:0] chk_valid;
   logic [CRX_TAG_W-1:0] chk_tag;
   logic [HIST_W-1:0]    chk_hist_x;
   logic [HIST_W-1:0]    chk_hist_y;
   logic                 ext_has_min;
   logic                 grad_ok;
+
+  // Follow the accepted words apart from the unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_valid <= '0;
+    else chk_valid <= {chk_valid[CRX_IN_STAGES-2:0], crx_in_valid};
+  end
 
   // Follow the word index and the history apart from the unit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,10 +68,10 @@ module imt_crx_in_checker (
   end
 
   // One word out per word in, at the stated latency
+  // The expected valid bits run in a shift register that the reset clears, because words
+  // inside the unit are lost when the reset is asserted, also at a clock edge.
   a_in_latency: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    crx_in_valid |-> ##CRX_IN_STAGES in_valid);
-  a_in_no_extra: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    in_valid |-> $past(crx_in_valid, CRX_IN_STAGES));
+    in_valid == chk_valid[CRX_IN_STAGES-1]);
 
   // Nothing leaves while the datapath is in reset
   a_in_quiet_in_reset: assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)

@@ -125,6 +125,10 @@ module tb_crx_fir;
   int reset_cycles_left;
   bit valid_at_release;
   bit edge_accepted = 1'b0;
+  bit reset_at_edge = 1'b0;
+  bit edge_reset_request = 1'b0;
+  bit edge_release_request = 1'b0;
+  bit first_word_due = 1'b0;
 
   // Coverage of the cases the test must reach
   int cov_raw_min = 0;
@@ -150,6 +154,7 @@ module tb_crx_fir;
   int cov_history_nonzero = 0;
   int cov_sat_at_limit = 0;
   int cov_tag_wrap = 0;
+  int cov_resets_at_edge = 0;
   bit require_wrap = 1'b0;
   int cov_los_at_thresh = 0;
 
@@ -411,6 +416,19 @@ module tb_crx_fir;
 
   // Stimulus
 
+  // Assert and release the reset at a clock edge on request
+  always @(posedge clk) begin
+    if (edge_reset_request) begin
+      rst_n <= 1'b0;
+      edge_reset_request = 1'b0;
+      cov_resets_at_edge++;
+    end
+    if (edge_release_request) begin
+      rst_n <= 1'b1;
+      edge_release_request = 1'b0;
+    end
+  end
+
   function automatic logic [CRX_ADC_W-1:0] pick_component();
     int value;
     case (sample_mode)
@@ -573,22 +591,39 @@ module tb_crx_fir;
 
       if ($urandom_range(0, 99) < setting_change_pct) new_settings();
 
-      // Datapath reset in mid-traffic
-      if (rst_n && words_driven >= next_reset && resets_done < 4) begin
+      // Drive a word in the first cycle after a release at an edge
+      if (first_word_due) begin
+        first_word_due = 1'b0;
+        new_word(valid_at_release || $urandom_range(0, 1));
+        if (crx_in_valid) cov_first_after_reset++;
+        if (crx_in_valid) words_driven++;
+        continue;
+      end
+
+      // Datapath reset in mid-traffic, every other one asserted and released at a clock edge
+      // as the reset synchronizer does, the others between edges
+      if (rst_n && !edge_reset_request && words_driven >= next_reset && resets_done < 6) begin
         if (in_queue.size() > 0 || fir_queue.size() > 0) cov_resets_busy++;
-        rst_n = 1'b0;
+        reset_at_edge = resets_done % 2 == 1;
+        if (reset_at_edge) edge_reset_request = 1'b1;
+        else rst_n = 1'b0;
         reset_cycles_left = $urandom_range(1, 5);
         valid_at_release = $urandom_range(0, 1);
         resets_done++;
-        next_reset = words_driven + $urandom_range(300, 900);
-      end else if (!rst_n) begin
+        next_reset = words_driven + $urandom_range(300, 700);
+      end else if (!rst_n && !edge_release_request) begin
         reset_cycles_left--;
         if (reset_cycles_left <= 0) begin
-          rst_n = 1'b1;
-          new_word(valid_at_release || $urandom_range(0, 1));
-          if (crx_in_valid) cov_first_after_reset++;
-          if (crx_in_valid) words_driven++;
-          continue;
+          if (reset_at_edge) begin
+            edge_release_request = 1'b1;
+            first_word_due = 1'b1;
+          end else begin
+            rst_n = 1'b1;
+            new_word(valid_at_release || $urandom_range(0, 1));
+            if (crx_in_valid) cov_first_after_reset++;
+            if (crx_in_valid) words_driven++;
+            continue;
+          end
         end
       end
 
@@ -629,8 +664,8 @@ module tb_crx_fir;
     $display("tb_crx_fir: taps +2047 %0d, -2047 %0d, tap changes %0d", cov_tap_pos_max, cov_tap_neg_max,
              cov_tap_change);
     $display("tb_crx_fir: tag wraps %0d", cov_tag_wrap);
-    $display("tb_crx_fir: resets in traffic %0d, word at release %0d, back to back %0d, gaps %0d, history %0d",
-             cov_resets_busy, cov_first_after_reset, cov_back_to_back, cov_gaps, cov_history_nonzero);
+    $display("tb_crx_fir: resets in traffic %0d (%0d at an edge), word at release %0d, back to back %0d, gaps %0d, history %0d",
+             cov_resets_busy, cov_resets_at_edge, cov_first_after_reset, cov_back_to_back, cov_gaps, cov_history_nonzero);
 
     if (in_queue.size() != 0 || fir_queue.size() != 0) fail("words left in flight after the drain");
     if (cycle >= WATCHDOG) fail("watchdog expired");
@@ -645,7 +680,8 @@ module tb_crx_fir;
       fail("output saturation cases not reached");
     if (cov_tie_pos == 0 || cov_tie_neg == 0) fail("rounding ties not reached");
     if (cov_tap_pos_max == 0 || cov_tap_neg_max == 0 || cov_tap_change == 0) fail("tap cases not reached");
-    if (cov_resets_busy < 2 || cov_first_after_reset == 0) fail("reset cases not reached");
+    if (cov_resets_busy < 2 || cov_resets_at_edge < 2 || cov_first_after_reset == 0)
+      fail("reset cases not reached");
     if (require_wrap && cov_tag_wrap == 0) fail("the tag did not wrap");
     if (cov_back_to_back == 0 || cov_gaps == 0 || cov_history_nonzero == 0) fail("traffic cases not reached");
 
