@@ -387,8 +387,9 @@ taps, a center tap of 1,500 to 2,047 (which places symbols at and near
 after an edge at which the equalizer took a word, as the adaptation unit
 does. Valid gaps run from none to 80%, the settings change at random,
 including thresholds set exactly to a word's power, and the datapath reset
-is asserted four times in mid-traffic for 1 to 5 cycles, with a word in the
-first cycle after its release in about half of them.
+is asserted six times in mid-traffic for 1 to 5 cycles, three times between
+clock edges and three times at a clock edge as the reset synchronizer does,
+with a word in the first cycle after its release in about half of them.
 
 The test prints ``TEST PASSED`` only if no check failed, at least the
 requested number of words was checked at the equalizer output, and each of
@@ -397,15 +398,17 @@ samples saturated, both values of both flags, a count equal to the limit
 and a power equal to the threshold, a commit that changed the settings,
 output saturation at both ends, outputs inside the range and exactly at
 +-511, rounding ties of both signs, taps at +-2047, tap changes, resets with
-words in flight, a word at the release of the reset, back-to-back words,
-gaps and nonzero history.
+words in flight (two of them at a clock edge), a word at the release of the
+reset, back-to-back words, gaps and nonzero history.
 
 The bound checkers (``dv/crx/checkers/imt_crx_in_checker.sv``,
 ``imt_crx_fir_checker.sv`` and ``imt_crx_fir_sym_checker.sv``) assert, in
 every test that includes them:
 
 * One output word per input word at the constant latency of each unit, and
-  no valid output in reset.
+  no valid output in reset. The expected valid bits run in a shift register
+  of the checker that the reset clears, since words inside a unit are lost
+  at a reset.
 * Tags in order from 0 after the reset, and the equalizer's tag and flags
   equal to those of its input word.
 * No -128 in an extended word, no -2048 in a tap, no -512 on the symbol
