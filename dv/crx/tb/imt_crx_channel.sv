@@ -34,8 +34,13 @@ class imt_crx_channel_event;
   }
 
   function string describe();
-    return $sformatf("%s word %0d sample %0d length %0d angle %0d mdeg gain %0d%%", kind.name(), word, sample, length,
-                     angle_mdeg, gain_pct);
+    case (kind)
+      CRX_EV_PHASE_JUMP: return $sformatf("phase jump of %0d mdeg at word %0d sample %0d", angle_mdeg, word, sample);
+      CRX_EV_SAMPLE_DROP: return $sformatf("sample dropped at word %0d sample %0d", word, sample);
+      CRX_EV_SAMPLE_REPEAT: return $sformatf("sample repeated at word %0d sample %0d", word, sample);
+      CRX_EV_LOS: return $sformatf("loss of signal for %0d words from word %0d", length, word);
+      default: return $sformatf("saturation at gain %0d%% for %0d words from word %0d", gain_pct, length, word);
+    endcase
   endfunction
 endclass
 
@@ -195,6 +200,11 @@ class imt_crx_channel;
   bit [7:0]             tx_data[$];
   bit [31:0]            data_bits;
   int                   data_bits_left;
+
+  // Data bits from an outside stream in stream order, eight a data symbol, instead of the random source
+  bit                   external_bits;
+  bit                   stream_bits[$];
+  int                   stream_underruns;
 
   // White noise history of the noise filter
   real                  white_re[2][TAPS_MAX];
@@ -356,17 +366,32 @@ class imt_crx_channel;
         white_re[p][i] = 0.0;
         white_im[p][i] = 0.0;
       end
+  endfunction
 
-    // Make the symbols the first samples need
-    while (symbols_made < pulse_taps + 4) make_symbol();
+  // Change the noise level from the next word on
+  function void set_esn0(int esn0_cdb);
+    cfg.esn0_cdb = esn0_cdb;
+    noise_sigma = cfg.noise_on ? $sqrt(10.0 / (10.0 ** (cfg.esn0_cdb / 1000.0))) : 0.0;
   endfunction
 
   function void add_event(imt_crx_channel_event event_item);
     events.push_back(event_item);
   endfunction
 
+  function void add_stream_word(bit [159:0] word);
+    for (int i = 0; i < 160; i++) stream_bits.push_back(word[i]);
+  endfunction
+
   function bit [3:0] next_data_bits();
     bit [3:0] bits;
+    if (external_bits) begin
+      if (stream_bits.size() < 4) begin
+        stream_underruns++;
+        return $urandom;
+      end
+      for (int b = 0; b < 4; b++) bits[b] = stream_bits.pop_front();
+      return bits;
+    end
     if (data_bits_left == 0) begin
       data_bits = $urandom;
       data_bits_left = 8;
