@@ -47,6 +47,7 @@ Ports
    * - bps_outlier_x, bps_outlier_y
      - 1, 1
      - The word's minimum metric exceeds BPS_LIMIT times the running mean
+       plus a floor (section "Outlier flag")
 
 Metric
 ------
@@ -145,22 +146,27 @@ arrives:
 The flag compares m(w) with BPS_LIMIT / 32 times the mean (A / 16) after
 word w-2, plus a floor F = CRX_BPS_FLOOR = 1536. The mean is taken one word
 behind so that the multiply stays out of the update loop. The floor is
-three capped symbols: a quarter-turn step of the channel inside a word
-leaves two or three symbols at an intermediate phase, each near the cap, and
-at a high SNR these alone would exceed a multiple of the small mean. A noise
-burst or a step of other than a quarter turn raises the metric of every
-symbol and still exceeds the bound. The bound of word w is formed while word w-1 is decided, so the unit
-reads the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
+three capped symbols. A quarter-turn step of the channel inside a word
+leaves two or three symbols at an intermediate phase, each near the cap,
+and at a high SNR these alone would exceed a multiple of the small mean. A
+noise burst or a step of other than a quarter turn raises the metric of
+every symbol and still exceeds the bound.
+
+The bound of word w is formed while word w-1 is decided, so the unit reads
+the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
 decided. The register commit for interval m has always happened by then,
-because it takes place when the input unit accepts word 64m-1. An outlier word still updates the mean, with its metric clipped to
-the limit, so the mean can follow a real change of the noise level at up to
+because it takes place when the input unit accepts word 64m-1.
+
+An outlier word still updates the mean, with its metric clipped to the
+bound, so the mean can follow a real change of the noise level by up to
 BPS_LIMIT / 32 - 1 of itself every 16 words.
 
 The word metric is a sum of 42 capped squared distances, so it spreads by
-about a quarter of its mean whatever the SNR. A BPS_LIMIT of 64 (twice the
-mean) then flags a clean word about once in 2,000 words, and 96 (three
-times the mean) flagged none in 12,000 words of the reference model, so 96
-is the value to use.
+about a quarter of its mean whatever the SNR. Without the floor, a
+BPS_LIMIT of 64 (twice the mean) flagged a clean word about once in 2,000
+words of the reference model, and 96 (three times the mean) none in 12,000
+words, so 96, the reset value, is the one to use. The floor only lowers
+these rates.
 
 Reset values
 ------------
