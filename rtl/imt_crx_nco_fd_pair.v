@@ -38,6 +38,8 @@ module imt_crx_nco_fd_pair (
   localparam integer E_ROUNDED_W = D_SQ_W - E_SHIFT;
   localparam signed [E_ROUNDED_W-1:0] E_MAX = CRX_FD_SQ_MAX[E_ROUNDED_W-1:0];
   localparam signed [SYM_W:0] IN_HALF = 1 << (IN_SHIFT - 1);
+  localparam [2*IN_W-1:0] RING_LOW = CRX_FD_RING_LOW[2*IN_W-1:0];
+  localparam [2*IN_W-1:0] RING_HIGH = CRX_FD_RING_HIGH[2*IN_W-1:0];
   localparam signed [D_SQ_W-1:0] E_HALF = 1 << (E_SHIFT - 1);
   localparam signed [E_SQ_W-1:0] G_HALF = 1 << (G_SHIFT - 1);
 
@@ -104,16 +106,26 @@ module imt_crx_nco_fd_pair (
   wire signed [     E_SQ_W-1:0] fd_e_twice_biased;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Differential product a conj(b)
+  // Differential product a conj(b). A symbol of the middle ring has a fourth power of another
+  // phase than the inner and outer rings, so a pair with one gives no term.
   always @(posedge clk) begin
     if (valid_f0) begin : differential
       reg signed [IN_W-1:0] late_re, late_im, early_re, early_im;
-      late_re  = reduce(late_f0[SYM_W-1:0]);
-      late_im  = reduce(late_f0[2*SYM_W-1:SYM_W]);
+      reg [2*IN_W-1:0] late_power, early_power;
+      reg signed [D_W-1:0] product_re, product_im;
+      reg middle;
+      late_re = reduce(late_f0[SYM_W-1:0]);
+      late_im = reduce(late_f0[2*SYM_W-1:SYM_W]);
       early_re = reduce(early_f0[SYM_W-1:0]);
       early_im = reduce(early_f0[2*SYM_W-1:SYM_W]);
-      fd_d_re_f1 <= late_re * early_re + late_im * early_im;
-      fd_d_im_f1 <= late_im * early_re - late_re * early_im;
+      late_power = late_re * late_re + late_im * late_im;
+      early_power = early_re * early_re + early_im * early_im;
+      middle = (late_power > RING_LOW && late_power < RING_HIGH)
+          || (early_power > RING_LOW && early_power < RING_HIGH);
+      product_re = late_re * early_re + late_im * early_im;
+      product_im = late_im * early_re - late_re * early_im;
+      fd_d_re_f1 <= middle ? {D_W{1'b0}} : product_re;
+      fd_d_im_f1 <= middle ? {D_W{1'b0}} : product_im;
     end
   end
 

@@ -15,6 +15,8 @@ localparam integer CRX_ROT_PROD_W     = CRX_SYM_W + CRX_TRIG_W;
 // Fourth-power detector
 localparam integer CRX_FD_IN_SHIFT    = 3;
 localparam integer CRX_FD_IN_W        = 8;
+localparam integer CRX_FD_RING_LOW    = 96;
+localparam integer CRX_FD_RING_HIGH   = 224;
 localparam integer CRX_FD_D_W         = 15;
 localparam integer CRX_FD_SQ_SHIFT    = 6;
 localparam integer CRX_FD_SQ_W        = 16;

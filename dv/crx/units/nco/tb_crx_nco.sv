@@ -200,6 +200,12 @@ module tb_crx_nco;
     b_im = rnd(early_im, 3);
     d_re = a_re * b_re + a_im * b_im;
     d_im = a_im * b_re - a_re * b_im;
+    // A pair with a symbol of the middle ring gives no term
+    if ((a_re * a_re + a_im * a_im > 96 && a_re * a_re + a_im * a_im < 224)
+        || (b_re * b_re + b_im * b_im > 96 && b_re * b_re + b_im * b_im < 224)) begin
+      d_re = 0;
+      d_im = 0;
+    end
     e_re = clamp(rnd(d_re * d_re - d_im * d_im, 6), 32767);
     e_im = clamp(rnd(2 * d_re * d_im, 6), 32767);
     g_re = rnd(e_re * e_re - e_im * e_im, 10);
