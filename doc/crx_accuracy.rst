@@ -129,9 +129,44 @@ which reaches a BER of 1e-2 at 13.90 dB.
 
 The float model misses the plan's penalty target on the reference channel
 by about 1.1 dB, and its BER flattens at high Es/N0 (1.7e-3 at 18 dB against
-1.4e-4), which points to phase tracking rather than noise. The shares of the
-phase search, the equalizer and the frequency loop have not been separated
-yet. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
+1.4e-4). Single impairments were taken out at 15 dB (seed 1, same run
+lengths) to find the cause:
+
+.. list-table:: Float model at Es/N0 15 dB on the reference channel
+   :header-rows: 1
+
+   * - Change
+     - BER
+   * - None
+     - 1.41e-2
+   * - No DGD
+     - 1.55e-2
+   * - No frequency offset
+     - 1.49e-2
+   * - No phase noise
+     - 1.40e-2
+   * - No phase noise and no offset
+     - 1.41e-2
+   * - Seed 2
+     - 1.21e-2
+   * - MU_DD 9
+     - 1.37e-2
+   * - MU_DD 13
+     - 1.65e-2
+   * - MU_CMA 10
+     - 1.61e-2
+   * - 48,000 words, BER over words 38,000 to 47,999
+     - 1.97e-2
+   * - AWGN channel (no polarization mixing)
+     - 5.99e-3
+
+None of DGD, offset and phase noise accounts for the loss. It comes with the
+random polarization mixing, which the AWGN channel does not have, and a
+longer run does not reduce it. In the 48,000-word run the tap norms stayed
+constant, so the taps do not drift, while the frequency increment moved by
+about 1e-3 cycles per symbol around the offset between intervals, which
+turns the phase by up to 4 degrees across a word. The cause is not yet
+found. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
 and 6 diverged, so the model uses 8.
 
