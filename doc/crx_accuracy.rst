@@ -163,10 +163,12 @@ lengths) to find the cause:
 None of DGD, offset and phase noise accounts for the loss. It comes with the
 random polarization mixing, which the AWGN channel does not have, and a
 longer run does not reduce it. In the 48,000-word run the tap norms stayed
-constant, so the taps do not drift, while the frequency increment moved by
-about 1e-3 cycles per symbol around the offset between intervals, which
-turns the phase by up to 4 degrees across a word. The cause is not yet
-found. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
+constant, so the taps do not drift. The frequency increment, sampled every
+4,000 words, lay between 0.0218 and 0.0255 cycles per symbol around the
+offset of 0.0238. An error of 0.0017 cycles per symbol turns the phase by
+about 13 degrees across a word, which one phase per word cannot follow, so
+the frequency loop's jitter is the first suspect. The cause is not yet
+confirmed. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
 and 6 diverged, so the model uses 8.
 
