@@ -159,16 +159,25 @@ lengths) to find the cause:
      - 1.97e-2
    * - AWGN channel (no polarization mixing)
      - 5.99e-3
+   * - Frequency held at the offset (``--fixed-freq``)
+     - 7.00e-3
+   * - Frequency held, no phase noise
+     - 6.36e-3
+   * - AWGN channel, frequency held
+     - 5.57e-3
 
-None of DGD, offset and phase noise accounts for the loss. It comes with the
-random polarization mixing, which the AWGN channel does not have, and a
+None of DGD, offset and phase noise accounts for the loss alone, and a
 longer run does not reduce it. In the 48,000-word run the tap norms stayed
 constant, so the taps do not drift. The frequency increment, sampled every
 4,000 words, lay between 0.0218 and 0.0255 cycles per symbol around the
 offset of 0.0238. An error of 0.0017 cycles per symbol turns the phase by
-about 13 degrees across a word, which one phase per word cannot follow, so
-the frequency loop's jitter is the first suspect. The cause is not yet
-confirmed. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
+about 13 degrees across a word, which one phase per word cannot follow.
+Holding the frequency at the true offset halves the BER at 15 dB (7.00e-3
+against 1.41e-2), so the jitter of the frequency loop, with the detector gain
+of 1/32 and the slope gain of 0.16 of this model, costs most of the penalty
+on the reference channel. The rest, about 0.3 dB against the AWGN channel
+with the frequency held, comes with the polarization mixing, DGD and phase
+noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
 and 6 diverged, so the model uses 8.
 

@@ -167,6 +167,7 @@ class Receiver:
         self.slope_sum = 0.0
         self.last_phase = [0, 0]
         self.freq_pending = {}
+        self.fixed_freq = False
         self.metrics = []
         self.bps_queue = []
         self.unwrapped = [0, 0]
@@ -190,7 +191,7 @@ class Receiver:
                 self.acc.imag + self.pending.pop(w).imag, -8388607, 8388607)
             self.taps = np.clip(self.acc.real / ACC_FRAC, -2047, 2047) + 1j * np.clip(self.acc.imag / ACC_FRAC, -2047,
                                                                                     2047)
-        if w in self.freq_pending:
+        if w in self.freq_pending and not self.fixed_freq:
             self.freq = float(np.clip(self.freq + self.freq_pending.pop(w), -0.125, 0.125))
 
         y, win = self.filter(ext)
@@ -274,10 +275,13 @@ class Receiver:
             self.window = np.zeros((4, TAPS), dtype=complex)
 
 
-def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words):
+def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words, fixed_freq=False):
     rng = np.random.default_rng(seed)
     chan = Channel(words, esn0_db, rng, **channel_args)
     rx = Receiver(cma_words)
+    if fixed_freq:
+        rx.freq = channel_args.get("offset_hz", 0.0) / SYMBOL_RATE
+        rx.fixed_freq = True
     samples = chan.samples.reshape(2, words, SAMPLES)
     for w in range(words):
         rx.word(w, samples[:, w, :])
@@ -403,6 +407,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--mu-cma", type=int, default=MU_CMA, help="CMA step exponent m")
     parser.add_argument("--mu-dd", type=int, default=MU_DD, help="DD step exponent m")
+    parser.add_argument("--fixed-freq", action="store_true",
+                        help="hold the frequency at the channel's offset instead of running the loop")
     parser.add_argument("--dgd-ps", type=float, help="override the channel's DGD")
     parser.add_argument("--linewidth", type=float, help="override the channel's combined linewidth in Hz")
     parser.add_argument("--offset-hz", type=float, help="override the channel's frequency offset")
@@ -420,7 +426,7 @@ def main():
     rows = []
     for esn0 in args.esn0:
         start = time.time()
-        result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words)
+        result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words, args.fixed_freq)
         if result is None:
             print(f"crx_float: {args.channel} Es/N0 {esn0:.2f} dB: never locked")
             rows.append((esn0, None, 0, theory_ber(esn0)))
