@@ -165,6 +165,10 @@ lengths) to find the cause:
      - 6.36e-3
    * - AWGN channel, frequency held
      - 5.57e-3
+   * - Detector gain 1/256 after the CMA words (``--locked-freq-gain``)
+     - 7.07e-3
+   * - Detector gain 0 after the CMA words, slope term alone
+     - 6.99e-3
 
 None of DGD, offset and phase noise accounts for the loss alone, and a
 longer run does not reduce it. In the 48,000-word run the tap norms stayed
@@ -175,9 +179,12 @@ about 13 degrees across a word, which one phase per word cannot follow.
 Holding the frequency at the true offset halves the BER at 15 dB (7.00e-3
 against 1.41e-2), so the jitter of the frequency loop, with the detector gain
 of 1/32 and the slope gain of 0.16 of this model, costs most of the penalty
-on the reference channel. The rest, about 0.3 dB against the AWGN channel
-with the frequency held, comes with the polarization mixing, DGD and phase
-noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
+on the reference channel. Lowering the detector gain once
+the slope term runs (1/256, or 0) gives the same BER as the held frequency,
+so a lower detector gain after lock removes this loss in the model. It has
+not been tried in the RTL, where it is a change of the frequency unit. The
+rest, about 0.3 dB against the AWGN channel with the frequency held, comes
+with the polarization mixing, DGD and phase noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
 and 6 diverged, so the model uses 8.
 

@@ -168,6 +168,7 @@ class Receiver:
         self.last_phase = [0, 0]
         self.freq_pending = {}
         self.fixed_freq = False
+        self.locked_gain = None
         self.metrics = []
         self.bps_queue = []
         self.unwrapped = [0, 0]
@@ -209,7 +210,8 @@ class Receiver:
             if abs(self.freq_sum) >= FREQ_COHERENCE * self.freq_norm:
                 error = np.angle(self.freq_sum) / 4 / (2 * np.pi)
                 slope = self.slope_sum / (2 * FREQ_WORDS) / 128 / SYMS
-                self.freq_pending[w + 1 + FREQ_WORDS] = FREQ_GAIN * error + SLOPE_GAIN * slope
+                gain = self.locked_gain if self.locked and self.locked_gain is not None else FREQ_GAIN
+                self.freq_pending[w + 1 + FREQ_WORDS] = gain * error + SLOPE_GAIN * slope
             self.freq_sum = 0.0
             self.freq_norm = 0.0
             self.slope_sum = 0.0
@@ -275,10 +277,11 @@ class Receiver:
             self.window = np.zeros((4, TAPS), dtype=complex)
 
 
-def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words, fixed_freq=False):
+def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words, fixed_freq=False, locked_gain=None):
     rng = np.random.default_rng(seed)
     chan = Channel(words, esn0_db, rng, **channel_args)
     rx = Receiver(cma_words)
+    rx.locked_gain = locked_gain
     if fixed_freq:
         rx.freq = channel_args.get("offset_hz", 0.0) / SYMBOL_RATE
         rx.fixed_freq = True
@@ -407,6 +410,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--mu-cma", type=int, default=MU_CMA, help="CMA step exponent m")
     parser.add_argument("--mu-dd", type=int, default=MU_DD, help="DD step exponent m")
+    parser.add_argument("--locked-freq-gain", type=float,
+                        help="detector gain of the frequency loop after the CMA words (default as before)")
     parser.add_argument("--fixed-freq", action="store_true",
                         help="hold the frequency at the channel's offset instead of running the loop")
     parser.add_argument("--dgd-ps", type=float, help="override the channel's DGD")
@@ -426,7 +431,8 @@ def main():
     rows = []
     for esn0 in args.esn0:
         start = time.time()
-        result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words, args.fixed_freq)
+        result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words, args.fixed_freq,
+                           args.locked_freq_gain)
         if result is None:
             print(f"crx_float: {args.channel} Es/N0 {esn0:.2f} dB: never locked")
             rows.append((esn0, None, 0, theory_ber(esn0)))
