@@ -130,15 +130,7 @@ module imt_crx_demap (
   reg d1_valid;
   reg d2_valid;
   reg d3_valid;
-  reg [CRX_DEM_SCALE_W-1:0] d1_scale_x;
-  reg [CRX_DEM_SCALE_W-1:0] d1_scale_y;
-  reg [CRX_DEM_SHIFT_W-1:0] d1_shift_x;
-  reg [CRX_DEM_SHIFT_W-1:0] d1_shift_y;
-  reg [CRX_DEM_PRIOR_W-1:0] d1_prior;
   reg [DATA_SYMS-1:0] d1_erase;
-  reg [CRX_DEM_SHIFT_W-1:0] d2_shift_x;
-  reg [CRX_DEM_SHIFT_W-1:0] d2_shift_y;
-  reg [CRX_DEM_PRIOR_W-1:0] d2_prior;
   reg [DATA_SYMS-1:0] d2_erase;
   reg [DATA_SYMS-1:0] d3_erase;
 
@@ -156,18 +148,10 @@ module imt_crx_demap (
 
   always @(posedge clk) begin
     if (d0_valid) begin
-      d1_scale_x <= gain_q * recip_x;
-      d1_scale_y <= gain_q * recip_y;
-      d1_shift_x <= shift_x;
-      d1_shift_y <= shift_y;
-      d1_prior   <= prior_q;
-      d1_erase   <= data_erase_d0;
+      d1_erase <= data_erase_d0;
     end
     if (d1_valid) begin
-      d2_shift_x <= d1_shift_x;
-      d2_shift_y <= d1_shift_y;
-      d2_prior   <= d1_prior;
-      d2_erase   <= d1_erase;
+      d2_erase <= d1_erase;
     end
     if (d2_valid) begin
       d3_erase <= d2_erase;
@@ -177,10 +161,41 @@ module imt_crx_demap (
   // ---------------------------------------------------------------------------
   // LLR pairs: dimension d of symbol s is X-I, X-Q, Y-I, Y-Q for d = 0..3
 
-  wire [CRX_LLR_BUS_W-1:0] llr_d3;
+  wire [  CRX_LLR_BUS_W-1:0] llr_d3;
+  wire [CRX_DEM_SCALE_W-1:0] scale_x_d0 = gain_q * recip_x;
+  wire [CRX_DEM_SCALE_W-1:0] scale_y_d0 = gain_q * recip_y;
 
   generate
     for (s = 0; s < DATA_SYMS; s = s + 1) begin : g_sym
+
+      // Give each symbol its own scale, shift and prior, zero for an erased symbol, whose LLRs
+      // are zeroed anyway. The copies differ, so synthesis keeps them apart and no register
+      // has to drive all 160 multipliers.
+      reg [CRX_DEM_SCALE_W-1:0] d1_scale_x;
+      reg [CRX_DEM_SCALE_W-1:0] d1_scale_y;
+      reg [CRX_DEM_SHIFT_W-1:0] d1_shift_x;
+      reg [CRX_DEM_SHIFT_W-1:0] d1_shift_y;
+      reg [CRX_DEM_PRIOR_W-1:0] d1_prior;
+      reg [CRX_DEM_SHIFT_W-1:0] d2_shift_x;
+      reg [CRX_DEM_SHIFT_W-1:0] d2_shift_y;
+      reg [CRX_DEM_PRIOR_W-1:0] d2_prior;
+      wire keep_d0 = !data_erase_d0[s];
+
+      always @(posedge clk) begin
+        if (d0_valid) begin
+          d1_scale_x <= {CRX_DEM_SCALE_W{keep_d0}} & scale_x_d0;
+          d1_scale_y <= {CRX_DEM_SCALE_W{keep_d0}} & scale_y_d0;
+          d1_shift_x <= {CRX_DEM_SHIFT_W{keep_d0}} & shift_x;
+          d1_shift_y <= {CRX_DEM_SHIFT_W{keep_d0}} & shift_y;
+          d1_prior   <= {CRX_DEM_PRIOR_W{keep_d0}} & prior_q;
+        end
+        if (d1_valid) begin
+          d2_shift_x <= d1_shift_x;
+          d2_shift_y <= d1_shift_y;
+          d2_prior   <= d1_prior;
+        end
+      end
+
       for (d = 0; d < CRX_DEM_DIMS; d = d + 1) begin : g_dim
         localparam integer LANE = s * CRX_DEM_LLRS + 2 * d;
         wire [CRX_SYM_W-1:0] value_d0 = (d < 2) ? data_x_d0[s*CRX_CSYM_W+(d%2)*CRX_SYM_W+:CRX_SYM_W]

@@ -27,6 +27,7 @@ module imt_crx_demap_noise (
 
   localparam integer POLS = 2;
   localparam integer RANK_W = 5;
+  localparam integer GROUP_RANK_W = 3;
   localparam integer SQ_W = 18;
   localparam integer GROUPS = 3;
   localparam integer GROUP_SYMS = 7;
@@ -53,6 +54,7 @@ module imt_crx_demap_noise (
   genvar p;
   integer k;
   integer b;
+  integer g;
 
   // Squared distance of one dimension from its decision
   function automatic [SQ_W-1:0] dist_sq;
@@ -75,23 +77,33 @@ module imt_crx_demap_noise (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Counted symbols, their rank in lane order and their errors
+  // Counted symbols, their rank inside their group of seven lanes and their errors
 
-  reg [CRX_SYMS*RANK_W-1:0] rank_d0;
-  reg [RANK_W-1:0] total_d0;
+  reg [CRX_SYMS*GROUP_RANK_W-1:0] group_rank_d0;
+  reg [GROUPS*GROUP_RANK_W-1:0] group_total_d0;
+  reg [GROUP_RANK_W-1:0] group_count;
+  wire [RANK_W-1:0] total_d0 = {2'b00, group_total_d0[0+:GROUP_RANK_W]}
+      + {2'b00, group_total_d0[GROUP_RANK_W+:GROUP_RANK_W]}
+      + {2'b00, group_total_d0[2*GROUP_RANK_W+:GROUP_RANK_W]};
 
   always @* begin
-    total_d0 = {RANK_W{1'b0}};
-    for (k = 0; k < CRX_SYMS; k = k + 1) begin
-      rank_d0[k*RANK_W+:RANK_W] = total_d0;
-      total_d0 = total_d0 + {{(RANK_W - 1) {1'b0}}, d0_counted[k]};
+    group_rank_d0  = {(CRX_SYMS * GROUP_RANK_W) {1'b0}};
+    group_total_d0 = {(GROUPS * GROUP_RANK_W) {1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_count = {GROUP_RANK_W{1'b0}};
+      for (k = g * GROUP_SYMS; k < (g + 1) * GROUP_SYMS; k = k + 1) begin
+        group_rank_d0[k*GROUP_RANK_W+:GROUP_RANK_W] = group_count;
+        group_count = group_count + {{(GROUP_RANK_W - 1) {1'b0}}, d0_counted[k]};
+      end
+      group_total_d0[g*GROUP_RANK_W+:GROUP_RANK_W] = group_count;
     end
   end
 
   reg n1_valid;
   reg [CRX_TAG_W-1:0] n1_tag;
   reg [CRX_SYMS-1:0] n1_counted;
-  reg [CRX_SYMS*RANK_W-1:0] n1_rank;
+  reg [CRX_SYMS*GROUP_RANK_W-1:0] n1_group_rank;
+  reg [(GROUPS-1)*GROUP_RANK_W-1:0] n1_group_total;
   reg [RANK_W-1:0] n1_total;
   reg [POLS*CRX_SYMS*CRX_DEM_ERR_W-1:0] n1_err;
 
@@ -105,10 +117,11 @@ module imt_crx_demap_noise (
 
   always @(posedge clk) begin
     if (d0_valid) begin
-      n1_tag     <= d0_tag;
-      n1_counted <= d0_counted;
-      n1_rank    <= rank_d0;
-      n1_total   <= total_d0;
+      n1_tag         <= d0_tag;
+      n1_counted     <= d0_counted;
+      n1_group_rank  <= group_rank_d0;
+      n1_group_total <= group_total_d0[(GROUPS-1)*GROUP_RANK_W-1:0];
+      n1_total       <= total_d0;
       for (k = 0; k < CRX_SYMS; k = k + 1) begin
         n1_err[k*CRX_DEM_ERR_W+:CRX_DEM_ERR_W] <= dist_sq(
             d0_x[k*CRX_CSYM_W+:CRX_SYM_W]
@@ -131,11 +144,20 @@ module imt_crx_demap_noise (
   wire [CRX_DEM_COUNT_W-1:0] win_need = WINDOW - win_count_q;
   wire win_end_n1 = {{(CRX_DEM_COUNT_W - RANK_W) {1'b0}}, n1_total} >= win_need;
   wire [CRX_SYMS-1:0] include_n1;
+  wire [GROUPS*RANK_W-1:0] group_base_n1;
+
+  // Rank in the word is the rank in the group plus the counted lanes of the groups before it
+  assign group_base_n1[0+:RANK_W] = {RANK_W{1'b0}};
+  assign group_base_n1[RANK_W+:RANK_W] = {2'b00, n1_group_total[0+:GROUP_RANK_W]};
+  assign group_base_n1[2*RANK_W+:RANK_W] = {2'b00, n1_group_total[0+:GROUP_RANK_W]}
+      + {2'b00, n1_group_total[GROUP_RANK_W+:GROUP_RANK_W]};
 
   generate
     for (j = 0; j < CRX_SYMS; j = j + 1) begin : g_include
+      wire [RANK_W-1:0] rank = group_base_n1[(j/GROUP_SYMS)*RANK_W+:RANK_W]
+          + {2'b00, n1_group_rank[j*GROUP_RANK_W+:GROUP_RANK_W]};
       assign include_n1[j] = n1_counted[j]
-          && ({{(CRX_DEM_COUNT_W - RANK_W) {1'b0}}, n1_rank[j*RANK_W+:RANK_W]} < win_need);
+          && ({{(CRX_DEM_COUNT_W - RANK_W) {1'b0}}, rank} < win_need);
     end
   endgenerate
 
