@@ -100,6 +100,13 @@ lint-slang-%: FORCE
 	if [ $$status = 0 ]; then echo "lint: slang $* clean"; else echo "lint: slang $* FAILED"; fi; \
 	exit $$status
 
+# Allow each simulation an hour of wall time, because the 2,000-block run on one processor
+# of a loaded machine took more than the runner's default of 20 minutes. The cycle
+# watchdog of every test still ends a hang.
+SIM_TIMEOUT ?= 3600
+MUTANT_TIMEOUT ?= 1800
+export SIM_TIMEOUT MUTANT_TIMEOUT
+
 test:
 	$(PYTHON) scripts/run_tests.py --list dv/tests.list --jobs $(JOBS)
 

@@ -98,18 +98,28 @@ make ci
 
 It runs `make lint` (Verilator, slang and the Verible format check),
 `make test`, `make pycheck` (the galois checks, the quality-drop margin and
-the erasure-burst table margin), `make elab`, `make formal`, `make mutants`
-(with `make equiv` first) and `make coverage` (Verilator line and branch
-coverage with the test plan's cover points), and `.ci/run` installs what
-they need first. `make test` prints one line per test
+the erasure-burst table margin), `make elab`, `make formal`, `make equiv`,
+`make mutants` (the mutant line check first) and `make coverage` (Verilator
+line and branch coverage with the test plan's cover points), and `.ci/run`
+installs what they need first. `make test` prints one line per test
 and a closing `N passed, N failed` line. Tests listed in
 `dv/known_failures.list` are reported as known and do not fail the run.
+
+`make ci` runs two lanes side by side, lint, test, pycheck, elab and coverage
+in one, formal, equiv and mutants in the other, so that either lane fills the
+processors that the other leaves idle. Every parallel step takes `JOBS`
+processors, which is what `nproc` gives, so it follows `taskset` and the
+machine. Each output line is marked with its step, each step ends with a
+`ci-time:` line of its wall and processor seconds, and a table of all steps
+and the total wall time closes the run.
 
 These targets run outside CI: `make synth` (full design), `make pnr` (layout
 of every unit with the routed-netlist proofs), `make gate` (gate-level
 top-level test and start from X on the `make synth` netlist), `make accuracy`,
-`make accuracy-rtl` and `make erasure-trial` (wrong clean blocks under
-erasure bursts in noise, on the bit-exact model).
+`make accuracy-rtl`, `make erasure-trial` (wrong clean blocks under
+erasure bursts in noise, on the bit-exact model), `make long` (the throughput
+test for 2,000 blocks at each of its five settings) and `make coverage-full`
+(coverage from every run of the list but the throughput runs).
 
 ## Measured results
 
