@@ -413,7 +413,9 @@ the long runs and the system test, which use the reset settings.
      - BER bound
    * - crx_top_acquire, crx_top_acquire_principal
      - 16 dB, 200 kHz, DGD 30 ps, offset within +-500 MHz, random state or
-       the principal states with a random sampling phase (design review RX4)
+       the principal states with a random sampling phase, or the one that
+       ``+phase_msym=N`` gives in thousandths of a symbol (design review
+       RX4)
      - Lock within 40,000 words; long run
    * - crx_top_los_return
      - 8,000 words of loss of signal, then the signal at -500 MHz (design
@@ -435,9 +437,11 @@ the long runs and the system test, which use the reset settings.
 Results
 -------
 
-Measured on the integrated receiver at the merge 0999624 with the
-simulator, seed 1, one run at a time on a shared two-core machine, with the
-``.args`` of each test. Words are input words compared with the model.
+Measured on the integrated receiver at the merge 99665d3 with the
+simulator, seed 1, two runs at a time on a shared two-core machine, with the
+``.args`` of each test. Words are output words compared with the model. In
+every run the latency was 30 cycles and every output word and register read
+equalled the model.
 
 .. list-table::
    :header-rows: 1
@@ -448,119 +452,116 @@ simulator, seed 1, one run at a time on a shared two-core machine, with the
      - Time (s)
    * - crx_channel
      - pass
-     - 3,370
-     - 0.5
+     - 3,370 (generator)
+     - 0.6
    * - crx_top_clean
      - pass
      - 5,247
-     - 8.4
+     - 15.8
    * - crx_top_static
      - pass
      - 5,247
-     - 7.5
+     - 18.4
    * - crx_top_static_loop
-     - fails: lock lost 9 words after the first locked word (4 pilot
-       disagreements) with the frequency loop running
-     - 5,257
-     - 9.5
+     - pass
+     - 5,247
+     - 18.2
    * - crx_top_adapt
-     - fails: lock lost 325 words after lock (7 disagreements) at 50 krad/s
+     - fails: lock lost at word 5,594, 1,146 words after lock, after 17 pilot
+       disagreements (50 krad/s, 18 dB)
      - 6,447
-     - 11.1
+     - 14.9
    * - crx_top_freq
-     - fails: lock lost 7 words after lock at 200 MHz
-     - 5,972
-     - 10.8
+     - fails: lock at word 5,112, lost 5 words later, no aligned words
+     - 6,611
+     - 15.9
    * - crx_top_slip
-     - pass: one confirmed slip, the twin with the pause equal word for word
-       (before the quarter turn was added)
+     - pass: two confirmed slips, the twin with its pauses equal word for
+       word
      - 5,247
-     - 14.5
+     - 18.3
    * - crx_top_step
-     - pass (seeds 1 and 2; seeds 3 and 4 failed on the merge before the
-       phase search's outlier floor and were not rerun)
+     - pass: twelve slips, every step within 9 flags, no rotated symbol
      - 6,047
-     - 11.9
+     - 16.6
    * - crx_top_gaps
-     - pass: 5,247 words equal with 1,778 gaps in the twin's input
+     - pass: every word equal with about 1,800 gaps in the twin's input
      - 5,247
-     - 22.1
+     - 21.6
    * - crx_top_random
-     - pass (seeds 1 to 3; seed 2 locked for 1,160 words with its events)
+     - pass
      - 6,100
-     - 13.3
+     - 8.9
    * - crx_top_random_loop
      - pass
      - 6,100
-     - 12.3
+     - 16.1
+   * - crx_top_cross
+     - pass
+     - 5,847
+     - 7.0
    * - crx_top_resets
-     - fails: the input unit's a_in_latency assertion at crx_rst_n under
-       traffic, and WORDS_OUT (the model counts the 27 words dropped in
-       flight; fixed in the model's branch, not yet merged)
+     - pass
      - 6,207
-     - 15.6
+     - 7.8
    * - crx_top_tap_load
      - pass
      - 5,347
-     - 13.8
+     - 6.9
    * - crx_top_pol_swap
      - pass
      - 5,947
-     - 12.2
+     - 7.3
    * - crx_top_pol_cancel
-     - fails: lock at word 9,251, lost 26 words later
-     - 10,750
-     - 13.7
+     - fails: lock at word 8,874, lost at 10,145 after 21 disagreements
+     - 10,373
+     - 9.3
    * - crx_top_sample_slip
-     - pass: lock lost 31 words after the slip, no rotated region (on the
-       merge before 0999624)
-     - 5,939
-     - 8.9
-   * - crx_top_cross
-     - pass (on the merge before 0999624)
-     - 5,839
-     - 19.7
+     - pass: lock lost within the loss window, no rotated region
+     - 5,947
+     - 7.5
    * - crx_top_ber
-     - fails: lock lost at 14.5 dB (on the merge before 0999624)
-     - 8,439
-     - 13.0
-   * - crx_top_long
-     - pass: lock at word 5,273 on the reference channel with the reset
-       settings, then 50,000 gap-free words, every word equal to the model,
-       lock held
-     - 55,272
-     - 51
-   * - crx_top_acquire
-     - fails: lock at word 6,403 within the 40,000-word target, lost 18
-       words later
-     - 8,402
-     - 22
-   * - crx_top_acquire_principal
-     - pass: lock at word 5,255 (on the merge before 0999624)
-     - 7,254
-     - 22
-   * - crx_top_los_return
-     - pass: relock 6,008 words after the signal returned at -500 MHz (on
-       the merge before 0999624)
-     - 16,007
-     - 17
+     - fails: lock lost at 14.5 dB, so the penalty is not measured
+     - 8,447
+     - 7.3
    * - crx_system
-     - pass: 30 blocks clean and exact from the first clean block
-     - 8,227
-     - about 110
+     - fails: 29 of 30 blocks clean (one low-confidence block), every
+       payload exact
+     - 8,227 input words
+     - 62
+   * - crx_top_long
+     - fails the hold check: lock at word 5,045 and 11 lock losses over
+       50,000 gap-free words; every word out once, in order, equal to the
+       model
+     - 55,044
+     - 69
+   * - crx_top_acquire
+     - fails: lock at word 6,071 (target 40,000), lost before any aligned
+       word
+     - 8,070
+     - 20
+   * - crx_top_acquire_principal
+     - fails: lock at word 5,313, lost 8 words later
+     - 7,312
+     - 19
+   * - crx_top_los_return
+     - fails: relock at word 14,877 (6,877 words after the signal returned
+       at -500 MHz), lost 15 words later
+     - 16,876
+     - 27
+   * - crx_system_long
+     - fails: no FEC block framed in 60,000 words at 15 dB on the reference
+       channel (run on the merge 6520c76)
+     - 60,000 input words
+     - about 240
 
-In every run the latency was 30 cycles and every output word and register
-equalled the model, except the counters of crx_top_resets.
+Every failure above is a receiver behaviour with the design and the model
+in agreement: lock that is gained but not held at 15 to 18 dB with
+linewidth or offset, and whole-word erasures that make an FEC block
+low-confidence. The receiver with the model runs at 300 to 1,000 words per
+second in the simulator, the system test with the FEC at about 130 words per
+second.
 
-On the later merge 6520c76 the design and the model differ from the first
-locked words on (crx_top_clean seed 1: output word 4,416, and NOISE by one
-step), so every test that locks fails there until that is settled. On that
-merge crx_top_static_loop holds lock, crx_top_step seed 3 keeps every step
-within 9 flags, and the counters of crx_top_resets equal the model's, while
-the input unit's a_in_latency assertion still fires at its datapath reset. The receiver with
-the model runs at 500 to 1,000 words per second in the simulator, and the
-system test with the FEC at about 75 words per second. The system test's
-long entry (200 blocks on the reference channel at 15 dB) has not been run.
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
 ran crx_top_static at about 2,500 words per second, every word equal to the
