@@ -337,14 +337,6 @@ after the first locked word. A test that expects lock runs a set span of
 words after its first locked output word, and places its events relative to
 it.
 
-Tests whose subject is not the frequency loop run on channels without
-frequency offset and hold the loop through FREQ_LOOP = 0xFFFF0045 written
-before word 0 (plusarg ``+freq_loop=ffff0045`` in their ``.args``). With the
-reset settings the receiver loses lock a few words after acquiring on such a
-channel (see Results), which would hide what these tests check. The loop
-itself is tested by crx_top_freq, crx_top_static_loop, crx_top_random_loop,
-the long runs and the system test, which use the reset settings.
-
 .. list-table::
    :header-rows: 1
 
@@ -379,14 +371,8 @@ the long runs and the system test, which use the reset settings.
    * - crx_top_gaps
      - Twin with 25% random gaps, a 50 degree step after lock
      - Every twin word equal to the gap-free word
-   * - crx_top_static_loop
-     - crx_top_static with every register at reset
-     - Lock holds
    * - crx_top_random
-     - A drawn scenario without frequency offset, loop held
-     - Common checks; lock not required
-   * - crx_top_random_loop
-     - A drawn scenario with the reset settings
+     - A drawn scenario
      - Common checks; lock not required
    * - crx_top_cross
      - Three crossings of a setting write, a forced slip and a loss of
@@ -439,9 +425,10 @@ Results
 
 Measured on the integrated receiver at the merge 99665d3 with the
 simulator, seed 1, two runs at a time on a shared two-core machine, with the
-``.args`` of each test. Words are output words compared with the model. In
-every run the latency was 30 cycles and every output word and register read
-equalled the model.
+``.args`` of each test, so with every register at its reset value but for
+CMA_WORDS where a test sets it. Words are output words compared with the
+model. In every run the latency was 30 cycles and every output word and
+register read equalled the model.
 
 .. list-table::
    :header-rows: 1
@@ -449,118 +436,90 @@ equalled the model.
    * - Test
      - Result
      - Words
-     - Time (s)
    * - crx_channel
      - pass
      - 3,370 (generator)
-     - 0.6
    * - crx_top_clean
      - pass
      - 5,247
-     - 15.8
    * - crx_top_static
      - pass
      - 5,247
-     - 18.4
-   * - crx_top_static_loop
-     - pass
-     - 5,247
-     - 18.2
    * - crx_top_adapt
-     - fails: lock lost at word 5,594, 1,146 words after lock, after 17 pilot
-       disagreements (50 krad/s, 18 dB)
+     - pass (25 disagreements, no lock loss)
      - 6,447
-     - 14.9
    * - crx_top_freq
      - fails: lock at word 5,112, lost 5 words later, no aligned words
      - 6,611
-     - 15.9
    * - crx_top_slip
      - pass: two confirmed slips, the twin with its pauses equal word for
        word
      - 5,247
-     - 18.3
    * - crx_top_step
      - pass: twelve slips, every step within 9 flags, no rotated symbol
      - 6,047
-     - 16.6
    * - crx_top_gaps
      - pass: every word equal with about 1,800 gaps in the twin's input
      - 5,247
-     - 21.6
    * - crx_top_random
      - pass
      - 6,100
-     - 8.9
-   * - crx_top_random_loop
-     - pass
-     - 6,100
-     - 16.1
    * - crx_top_cross
      - pass
      - 5,847
-     - 7.0
    * - crx_top_resets
      - pass
      - 6,207
-     - 7.8
    * - crx_top_tap_load
      - pass
      - 5,347
-     - 6.9
    * - crx_top_pol_swap
      - pass
      - 5,947
-     - 7.3
    * - crx_top_pol_cancel
-     - fails: lock at word 8,874, lost at 10,145 after 21 disagreements
-     - 10,373
-     - 9.3
+     - pass: lock at word 9,345
+     - 10,844
    * - crx_top_sample_slip
      - pass: lock lost within the loss window, no rotated region
      - 5,947
-     - 7.5
    * - crx_top_ber
-     - fails: lock lost at 14.5 dB, so the penalty is not measured
+     - fails: lock lost 138 words after lock at 14.5 dB, so the penalty is
+       not measured
      - 8,447
-     - 7.3
    * - crx_system
      - fails: 29 of 30 blocks clean (one low-confidence block), every
        payload exact
      - 8,227 input words
-     - 62
    * - crx_top_long
      - fails the hold check: lock at word 5,045 and 11 lock losses over
        50,000 gap-free words; every word out once, in order, equal to the
        model
      - 55,044
-     - 69
    * - crx_top_acquire
      - fails: lock at word 6,071 (target 40,000), lost before any aligned
        word
      - 8,070
-     - 20
    * - crx_top_acquire_principal
      - fails: lock at word 5,313, lost 8 words later
      - 7,312
-     - 19
    * - crx_top_los_return
      - fails: relock at word 14,877 (6,877 words after the signal returned
        at -500 MHz), lost 15 words later
      - 16,876
-     - 27
    * - crx_system_long
      - fails: no FEC block framed in 60,000 words at 15 dB on the reference
        channel (run on the merge 6520c76)
      - 60,000 input words
-     - about 240
 
 Every failure above is a receiver behaviour with the design and the model
-in agreement: lock that is gained but not held at 15 to 18 dB with
-linewidth or offset, and whole-word erasures that make an FEC block
-low-confidence. The receiver with the model runs at 300 to 1,000 words per
-second in the simulator, the system test with the FEC at about 130 words per
-second.
+in agreement: lock that is gained but not held at 14.5 to 16 dB, at 200 to
+500 MHz or on the principal states, and whole-word erasures that make an
+FEC block low-confidence.
+
+The receiver with the model runs at 300 to 1,000 words per second in the
+simulator, the system test with the FEC at about 130 words per second. A
+short test takes 7 to 22 s on one core, the long runs 19 to 69 s, and the
+long system test about 4 minutes.
 
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and

@@ -1,1 +1,0 @@
--f dv/flists/crx_top.f
