@@ -524,5 +524,4 @@ long system test about 4 minutes.
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
 ran crx_top_static at about 2,500 words per second, every word equal to the
-model. A sampling phase for the acquisition runs can be set with
-``+phase_msym=N`` (thousandths of a symbol).
+model.
