@@ -487,8 +487,8 @@ register read equalled the model.
        not measured
      - 8,447
    * - crx_system
-     - fails: 29 of 30 blocks clean (one low-confidence block), every
-       payload exact
+     - pass: 30 blocks clean and exact (with the frequency loop held, 29 of
+       30, one low-confidence)
      - 8,227 input words
    * - crx_top_long
      - fails the hold check: lock at word 5,045 and 11 lock losses over
