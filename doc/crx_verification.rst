@@ -456,13 +456,14 @@ register read equalled the model.
        word
      - 5,247
    * - crx_top_step
-     - pass: twelve slips, every step within 9 flags, no rotated symbol
+     - pass at seeds 1, 3 and 4: twelve slips, every step within 9 flags,
+       no rotated symbol
      - 6,047
    * - crx_top_gaps
      - pass: every word equal with about 1,800 gaps in the twin's input
      - 5,247
    * - crx_top_random
-     - pass
+     - pass at seeds 1 to 3
      - 6,100
    * - crx_top_cross
      - pass
