@@ -18,6 +18,7 @@ class imt_crx_nco_model;
   bit  det_los[RING];
   int  slope_x[RING];
   int  slope_y[RING];
+  bit  all_locked[RING];
   bit  discard[RING];
   int  phase_prev_x;
   int  phase_prev_y;
@@ -59,6 +60,7 @@ class imt_crx_nco_model;
     det_los[index] = 0;
     slope_x[index] = 0;
     slope_y[index] = 0;
+    all_locked[index] = 1;
     discard[index] = 0;
   endfunction
 
@@ -121,7 +123,8 @@ class imt_crx_nco_model;
       last_magnitude = magnitude;
       last_held = det_los[index] || magnitude < gain_prev[2] || discard[index];
       if (!last_held) begin
-        step = longint'(freq) + crx_rnd(angle, gain_prev[0])
+        // An interval released entirely in lock moves the increment by its slope alone
+        step = longint'(freq) + (all_locked[index] ? 0 : crx_rnd(angle, gain_prev[0]))
              + crx_rnd(128 * longint'(slope_x[index] + slope_y[index]), gain_prev[1]);
         freq = int'(crx_sat_long(step, CRX_NCO_LIMIT));
       end
@@ -214,8 +217,9 @@ class imt_crx_nco_model;
     int index;
     phase_x = (u_x + 32 * quad_x) & 127;
     phase_y = (u_y + 32 * quad_y) & 127;
+    index = (w >> 6) % RING;
+    if (!locked) all_locked[index] = 0;
     if (locked) begin
-      index = (w >> 6) % RING;
       slope_x[index] += crx_wrap(phase_x - phase_prev_x, 7);
       slope_y[index] += crx_wrap(phase_y - phase_prev_y, 7);
     end
