@@ -427,7 +427,7 @@ start state of ``imt_crx_fir`` and on seed 4 with one of ``imt_crx_in``
 words on seed 9. ``crx_fir_wrap`` runs the same testbench for at least
 70,000 words (``+words=70000 +require_wrap``), so that the tag wraps from
 65535 to 0 after the last reset, and fails if it does not. It passed on seed
-1 with 84,006 words checked. The testbench was also built with Verilator
+1 with 84,008 words checked. The testbench was also built with Verilator
 with the flags of the project's coverage build (``--coverage-line``) and
 passed on seeds 1 and 2 and on the wrap run. Together these three runs
 covered all 62 line and branch points of ``imt_crx_in.v``, ``imt_crx_fir.v``
