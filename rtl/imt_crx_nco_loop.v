@@ -75,6 +75,9 @@ module imt_crx_nco_loop (
   reg  [    SLOPE_W-1:0] loop_slope_x_q;
   reg  [    SLOPE_W-1:0] loop_slope_y_q;
   reg  [    TOTAL_W-1:0] loop_slope_total_q;
+  reg                    loop_locked_q;
+  reg                    loop_locked_all_q;
+  wire                   loop_locked_all;
   reg                    loop_slope_ready_q;
   reg                    loop_fb_valid_q;
   reg  [      TAG_W-1:0] loop_fb_tag_q;
@@ -199,6 +202,9 @@ module imt_crx_nco_loop (
   assign loop_slope_x = (loop_fb_tag_q[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_x_q) + loop_term_x;
   assign loop_slope_y = (loop_fb_tag_q[5:0] == 6'd0 ? {SLOPE_W{1'b0}} : loop_slope_y_q) + loop_term_y;
 
+  // An interval released wholly in lock steers by its slope alone
+  assign loop_locked_all = (loop_fb_tag_q[5:0] == 6'd0 || loop_locked_q) && loop_fb_locked_q;
+
   // Sum the slope over the interval
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,16 +214,20 @@ module imt_crx_nco_loop (
       loop_slope_y_q     <= {SLOPE_W{1'b0}};
       loop_slope_total_q <= {TOTAL_W{1'b0}};
       loop_slope_ready_q <= 1'b0;
+      loop_locked_q      <= 1'b0;
+      loop_locked_all_q  <= 1'b0;
     end else begin
       if (loop_fb_valid_q) begin
         loop_prev_x_q  <= loop_pos_x;
         loop_prev_y_q  <= loop_pos_y;
         loop_slope_x_q <= loop_slope_x;
         loop_slope_y_q <= loop_slope_y;
+        loop_locked_q  <= loop_locked_all;
       end
       if (loop_fb_valid_q && loop_fb_tag_q[5:0] == LAST_OF_INTERVAL) begin
         loop_slope_total_q <= {loop_slope_x[SLOPE_W-1], loop_slope_x}
             + {loop_slope_y[SLOPE_W-1], loop_slope_y};
+        loop_locked_all_q <= loop_locked_all;
         loop_slope_ready_q <= 1'b1;
       end else if (loop_calc_start) begin
         loop_slope_ready_q <= 1'b0;
@@ -270,7 +280,9 @@ module imt_crx_nco_loop (
       loop_calc_b_q <= loop_calc_a_q;
       if (loop_calc_start) begin
         loop_hold_a <= loop_det_los_q || loop_det_mag_q < {{(MAG_W - 16) {1'b0}}, loop_thresh_q};
-        loop_bias_det_a <= round_bias(loop_angle_ext, loop_gain_q);
+        loop_bias_det_a <= loop_locked_all_q ? {(NCO_W + 1) {1'b0}} : round_bias(
+            loop_angle_ext, loop_gain_q
+        );
         loop_bias_slope_a <= round_bias(loop_slope_scaled, loop_slope_gain_q);
         loop_shift_det_a <= loop_gain_q;
         loop_shift_slope_a <= loop_slope_gain_q;

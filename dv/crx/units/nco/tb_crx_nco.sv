@@ -144,6 +144,7 @@ module tb_crx_nco;
   int     reloads = 0;
   int     limit_hits = 0;
   int     slope_words = 0;
+  int     slope_only = 0;
   longint cycle = 0;
 
   function automatic longint round_away_real(real value);
@@ -257,6 +258,7 @@ module tb_crx_nco;
   function automatic longint freq_of_word(int w, longint previous);
     int m;
     longint angle, magnitude, step_det, step_slope, slope;
+    bit locked_all;
     settings_t cfg;
     if (w % 64 != 0) return previous;
     m = w / 64;
@@ -282,6 +284,13 @@ module tb_crx_nco;
     end
     slope = slope_sum(m - 2, 1'b0) + slope_sum(m - 2, 1'b1);
     step_det = rnd(angle, cfg.gain);
+    // An interval released wholly in lock steers by its slope alone
+    locked_all = 1'b1;
+    for (int w = 64 * (m - 2); w < 64 * (m - 2) + 64; w++) if (!locked_of[w]) locked_all = 1'b0;
+    if (locked_all) begin
+      step_det = 0;
+      slope_only++;
+    end
     step_slope = rnd(128 * slope, cfg.slope_gain);
     updates++;
     if (previous + step_det + step_slope > LIMIT || previous + step_det + step_slope < -LIMIT) limit_hits++;
@@ -701,13 +710,13 @@ module tb_crx_nco;
     send_words(64 * 10);
     settle();
 
-    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d",
-             checks, errors, updates, holds_los, holds_magnitude, reloads, limit_hits, slope_words);
+    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d, slope-only updates %0d",
+             checks, errors, updates, holds_los, holds_magnitude, reloads, limit_hits, slope_words, slope_only);
     if (checks < MIN_CHECKS) begin
       $error("only %0d checks ran, at least %0d needed", checks, MIN_CHECKS);
       errors++;
     end
-    if (updates < 20 || holds_los == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0) begin
+    if (updates < 20 || holds_los == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0 || slope_only == 0) begin
       $error("a required case was not reached");
       errors++;
     end
