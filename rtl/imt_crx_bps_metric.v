@@ -35,29 +35,8 @@ module imt_crx_bps_metric (
   localparam signed [V_W-1:0] OUTER_END = OUTER_END_INT[V_W-1:0];
   localparam [SQ_W:0] CAP = CRX_BPS_CAP[SQ_W:0];
 
-  // Multiply by a constant coefficient as a sum of shifted copies, one per set bit, so that the
-  // products of all test phases become one adder tree each and the input is not recoded
-  function signed [PROD_W-1:0] times_constant;
-    input signed [IN_W-1:0] value;
-    input signed [ROT_W:0] coef;
-    reg [ROT_W:0] magnitude;
-    reg signed [PROD_W-1:0] term;
-    integer bit_index;
-    begin
-      magnitude = coef[ROT_W] ? -coef : coef;
-      times_constant = {PROD_W{1'b0}};
-      for (bit_index = 0; bit_index < ROT_W; bit_index = bit_index + 1) begin
-        term = {{(PROD_W - IN_W) {value[IN_W-1]}}, value} <<< bit_index;
-        if (magnitude[bit_index]) begin
-          if (coef[ROT_W]) times_constant = times_constant - term;
-          else times_constant = times_constant + term;
-        end
-      end
-    end
-  endfunction
-
   // Rotate one part by a test phase and round to half steps, halves up, so that the rounding
-  // constant joins the adder tree
+  // constant joins the products' adder tree
   function signed [V_W-1:0] rotate;
     input signed [IN_W-1:0] first;
     input signed [IN_W-1:0] second;
@@ -68,7 +47,7 @@ module imt_crx_bps_metric (
     reg signed [PROD_W-1:0] biased;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      biased = times_constant(first, first_coef) + times_constant(second, second_coef) + ROUND_HALF;
+      biased = first * first_coef + second * second_coef + ROUND_HALF;
       rotate = biased[CRX_BPS_ROT_SHIFT+V_W-1:CRX_BPS_ROT_SHIFT];
     end
   endfunction
