@@ -216,8 +216,7 @@ The phase search rotates 1,344 symbols by constants every cycle (21
 symbols, 2 polarizations, 32 test phases). The quarter-size input (9 bits)
 and the half-step output resolution keep each rotation to two 9-bit
 constant products per part, and the clamp of the distance to 23 keeps each
-square to 5 bits. Eight copies of the reduced input each feed four test
-phases, to limit the fanout of the input register. The receiver's plan estimates that 32 test phases and one
+square to 5 bits. The receiver's plan estimates that 32 test phases and one
 phase per word leave about 2.35 degrees rms at a 200 kHz linewidth, 0.16 dB
 of the 0.5 dB implementation penalty. That share, and the cost of the
 reduced metric precision, have not been measured on the RTL yet.

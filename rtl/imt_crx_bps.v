@@ -32,8 +32,6 @@ module imt_crx_bps (
   localparam integer FLAG_W = CRX_WFLAG_W;
   localparam integer IDX_W = CRX_BPS_IDX_W;
   localparam integer SUMS_W = CRX_BPS_PHASES * CRX_BPS_WORD_W;
-  // Each copy of the metric input feeds four of the test phases, to limit the fanout
-  localparam integer COPIES = 8;
 
   // Reduce one part to a quarter, rounding half away from zero
   function [IN_W-1:0] reduce;
@@ -57,19 +55,19 @@ module imt_crx_bps (
   reg                  bps_valid_s7;
   reg     [       9:8] bps_valid_q;
   reg                  bps_valid_s10;
-  reg     [ RED_W-1:0] bps_red_x_s1          [0:COPIES-1];
-  reg     [ RED_W-1:0] bps_red_y_s1          [0:COPIES-1];
-  reg     [ BUS_W-1:0] bps_x_q               [       1:7];
-  reg     [ BUS_W-1:0] bps_y_q               [       1:7];
-  reg     [ TAG_W-1:0] bps_tag_q             [      1:10];
-  reg     [FLAG_W-1:0] bps_flags_q           [      1:10];
+  reg     [ RED_W-1:0] bps_red_x_s1;
+  reg     [ RED_W-1:0] bps_red_y_s1;
+  reg     [ BUS_W-1:0] bps_x_q               [ 1:7];
+  reg     [ BUS_W-1:0] bps_y_q               [ 1:7];
+  reg     [ TAG_W-1:0] bps_tag_q             [1:10];
+  reg     [FLAG_W-1:0] bps_flags_q           [1:10];
   reg     [ BUS_W-1:0] bps_x_hold_q;
   reg     [ BUS_W-1:0] bps_y_hold_q;
   reg     [ TAG_W-1:0] bps_tag_hold_q;
   reg     [FLAG_W-1:0] bps_flags_hold_q;
   reg                  bps_held_q;
-  reg     [ IDX_W-1:0] bps_u_x_q             [      8:10];
-  reg     [ IDX_W-1:0] bps_u_y_q             [      8:10];
+  reg     [ IDX_W-1:0] bps_u_x_q             [8:10];
+  reg     [ IDX_W-1:0] bps_u_y_q             [8:10];
   reg     [      10:9] bps_outlier_x_q;
   reg     [      10:9] bps_outlier_y_q;
   wire                 bps_release_s4;
@@ -84,7 +82,6 @@ module imt_crx_bps (
 
   integer              sym;
   integer              stage;
-  integer              copy;
 
   // Valid pipeline; the word in stage 4 releases the held word
   assign bps_release_s4 = bps_valid_s4 && bps_held_q;
@@ -122,11 +119,9 @@ module imt_crx_bps (
       bps_y_q[1]     <= nco_y;
       bps_tag_q[1]   <= nco_tag;
       bps_flags_q[1] <= nco_flags;
-      for (copy = 0; copy < COPIES; copy = copy + 1) begin
-        for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin
-          bps_red_x_s1[copy][sym*IN_W+:IN_W] <= reduce(nco_x[sym*SYM_W+:SYM_W]);
-          bps_red_y_s1[copy][sym*IN_W+:IN_W] <= reduce(nco_y[sym*SYM_W+:SYM_W]);
-        end
+      for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin
+        bps_red_x_s1[sym*IN_W+:IN_W] <= reduce(nco_x[sym*SYM_W+:SYM_W]);
+        bps_red_y_s1[sym*IN_W+:IN_W] <= reduce(nco_y[sym*SYM_W+:SYM_W]);
       end
     end
   end
@@ -214,16 +209,7 @@ module imt_crx_bps (
   imt_crx_bps_metric u_metric_x (
       .clk(clk),
       .valid_s1(bps_valid_s1),
-      .reduced_s1({
-        bps_red_x_s1[7],
-        bps_red_x_s1[6],
-        bps_red_x_s1[5],
-        bps_red_x_s1[4],
-        bps_red_x_s1[3],
-        bps_red_x_s1[2],
-        bps_red_x_s1[1],
-        bps_red_x_s1[0]
-      }),
+      .reduced_s1(bps_red_x_s1),
       .valid_s2(bps_valid_s2),
       .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_x_s4)
@@ -232,16 +218,7 @@ module imt_crx_bps (
   imt_crx_bps_metric u_metric_y (
       .clk(clk),
       .valid_s1(bps_valid_s1),
-      .reduced_s1({
-        bps_red_y_s1[7],
-        bps_red_y_s1[6],
-        bps_red_y_s1[5],
-        bps_red_y_s1[4],
-        bps_red_y_s1[3],
-        bps_red_y_s1[2],
-        bps_red_y_s1[1],
-        bps_red_y_s1[0]
-      }),
+      .reduced_s1(bps_red_y_s1),
       .valid_s2(bps_valid_s2),
       .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_y_s4)

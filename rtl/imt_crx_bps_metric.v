@@ -1,12 +1,12 @@
 // Phase search metric of one polarization
 
 module imt_crx_bps_metric (
-    input  wire          clk,
-    input  wire          valid_s1,
-    input  wire [3023:0] reduced_s1,
-    input  wire          valid_s2,
-    input  wire          valid_s3,
-    output reg  [ 447:0] word_sum_s4
+    input  wire         clk,
+    input  wire         valid_s1,
+    input  wire [377:0] reduced_s1,
+    input  wire         valid_s2,
+    input  wire         valid_s3,
+    output reg  [447:0] word_sum_s4
 );
 
   `include "imt_crx_params.vh"
@@ -22,8 +22,6 @@ module imt_crx_bps_metric (
   localparam integer DIST_W = CRX_BPS_DIST_W;
   localparam integer METRIC_W = CRX_BPS_METRIC_W;
   localparam integer WORD_W = CRX_BPS_WORD_W;
-  localparam integer RED_W = SYMS * 2 * IN_W;
-  localparam integer GROUP_PHASES = 4;
   localparam integer SQ_W = 2 * DIST_W;
   localparam signed [PROD_W-1:0] ROUND_HALF = 1 << (CRX_BPS_ROT_SHIFT - 1);
   localparam integer OUTER_LVL_INT = 3 * CRX_BPS_LVL;
@@ -87,8 +85,8 @@ module imt_crx_bps_metric (
         cosine = {1'b0, CRX_BPS_COS_TABLE[phase*ROT_W+:ROT_W]};
         sine   = {CRX_BPS_SIN_TABLE[phase*ROT_W+ROT_W-1], CRX_BPS_SIN_TABLE[phase*ROT_W+:ROT_W]};
         for (sym = 0; sym < SYMS; sym = sym + 1) begin
-          part_re = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+:IN_W];
-          part_im = reduced_s1[(phase/GROUP_PHASES)*RED_W+sym*2*IN_W+IN_W+:IN_W];
+          part_re = reduced_s1[sym*2*IN_W+:IN_W];
+          part_im = reduced_s1[sym*2*IN_W+IN_W+:IN_W];
           bps_rot_s2[(phase*SYMS+sym)*2*V_W+:V_W] <= rotate(part_re, part_im, cosine, sine);
           bps_rot_s2[(phase*SYMS+sym)*2*V_W+V_W+:V_W] <= rotate(part_im, -part_re, cosine, sine);
         end
