@@ -26,7 +26,10 @@ module imt_crx_bps (
   localparam integer SYMS = CRX_SYMS;
   localparam integer SYM_W = CRX_SYM_W;
   localparam integer IN_W = CRX_BPS_IN_W;
-  localparam integer RED_W = SYMS * 2 * IN_W;
+  localparam integer ODD = CRX_BPS_ODD;
+  localparam integer MULT_W = CRX_BPS_MULT_W;
+  localparam integer RED_W = SYMS * 2 * ODD * MULT_W;
+  localparam [4*CRX_BPS_ODD-1:0] ODD_FACTOR = {4'd15, 4'd13, 4'd11, 4'd9, 4'd7, 4'd5, 4'd3, 4'd1};
   localparam integer BUS_W = CRX_SYM_BUS_W;
   localparam integer TAG_W = CRX_TAG_W;
   localparam integer FLAG_W = CRX_WFLAG_W;
@@ -82,6 +85,7 @@ module imt_crx_bps (
 
   integer              sym;
   integer              stage;
+  integer              odd;
 
   // Valid pipeline; the word in stage 4 releases the held word
   assign bps_release_s4 = bps_valid_s4 && bps_held_q;
@@ -112,16 +116,26 @@ module imt_crx_bps (
     end
   end
 
-  // Input stage with the reduced metric input
+  // Input stage with the odd multiples 1..15 of the reduced metric input, so that every test
+  // rotation is a short sum of them
   always @(posedge clk) begin
     if (nco_valid) begin
       bps_x_q[1]     <= nco_x;
       bps_y_q[1]     <= nco_y;
       bps_tag_q[1]   <= nco_tag;
       bps_flags_q[1] <= nco_flags;
-      for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin
-        bps_red_x_s1[sym*IN_W+:IN_W] <= reduce(nco_x[sym*SYM_W+:SYM_W]);
-        bps_red_y_s1[sym*IN_W+:IN_W] <= reduce(nco_y[sym*SYM_W+:SYM_W]);
+      for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin : multiples
+        reg signed [IN_W-1:0] part_x, part_y;
+        part_x = reduce(nco_x[sym*SYM_W+:SYM_W]);
+        part_y = reduce(nco_y[sym*SYM_W+:SYM_W]);
+        for (odd = 0; odd < ODD; odd = odd + 1) begin
+          bps_red_x_s1[(sym*ODD+odd)*MULT_W+:MULT_W] <= part_x * $signed(
+              {1'b0, ODD_FACTOR[odd*4+:4]}
+          );
+          bps_red_y_s1[(sym*ODD+odd)*MULT_W+:MULT_W] <= part_y * $signed(
+              {1'b0, ODD_FACTOR[odd*4+:4]}
+          );
+        end
       end
     end
   end

@@ -1,12 +1,12 @@
 // Phase search metric of one polarization
 
 module imt_crx_bps_metric (
-    input  wire         clk,
-    input  wire         valid_s1,
-    input  wire [377:0] reduced_s1,
-    input  wire         valid_s2,
-    input  wire         valid_s3,
-    output reg  [447:0] word_sum_s4
+    input  wire          clk,
+    input  wire          valid_s1,
+    input  wire [4031:0] reduced_s1,
+    input  wire          valid_s2,
+    input  wire          valid_s3,
+    output reg  [ 447:0] word_sum_s4
 );
 
   `include "imt_crx_params.vh"
@@ -16,6 +16,8 @@ module imt_crx_bps_metric (
   localparam integer SYMS = CRX_SYMS;
   localparam integer PHASES = CRX_BPS_PHASES;
   localparam integer IN_W = CRX_BPS_IN_W;
+  localparam integer ODD = CRX_BPS_ODD;
+  localparam integer MULT_W = CRX_BPS_MULT_W;
   localparam integer ROT_W = CRX_BPS_ROT_W;
   localparam integer PROD_W = IN_W + ROT_W + 1;
   localparam integer V_W = CRX_BPS_V_W;
@@ -33,11 +35,46 @@ module imt_crx_bps_metric (
   localparam signed [V_W-1:0] OUTER_END = OUTER_END_INT[V_W-1:0];
   localparam [SQ_W:0] CAP = CRX_BPS_CAP[SQ_W:0];
 
+  // Multiply by a constant coefficient from the odd multiples of the input: each nibble of the
+  // coefficient's magnitude is an odd multiple shifted left
+  function signed [PROD_W-1:0] times_coef;
+    input [ODD*MULT_W-1:0] multiples;
+    input signed [ROT_W:0] coef;
+    reg [ROT_W:0] magnitude;
+    reg [3:0] nibble;
+    reg signed [PROD_W-1:0] part;
+    integer window;
+    integer shift;
+    integer step;
+    begin
+      magnitude  = coef[ROT_W] ? -coef : coef;
+      times_coef = {PROD_W{1'b0}};
+      for (window = 0; window < 2; window = window + 1) begin
+        nibble = magnitude[4*window+:4];
+        shift  = 4 * window;
+        for (step = 0; step < 3; step = step + 1) begin
+          if (nibble != 4'd0 && !nibble[0]) begin
+            nibble = nibble >> 1;
+            shift  = shift + 1;
+          end
+        end
+        if (nibble != 4'd0) begin
+          part = {
+            {(PROD_W - MULT_W) {multiples[{1'b0, nibble[3:1]}*MULT_W+MULT_W-1]}},
+            multiples[{1'b0, nibble[3:1]}*MULT_W+:MULT_W]
+          } <<< shift;
+          if (coef[ROT_W]) times_coef = times_coef - part;
+          else times_coef = times_coef + part;
+        end
+      end
+    end
+  endfunction
+
   // Rotate one part by a test phase and round to half steps, halves up, so that the rounding
-  // constant joins the products' adder tree
+  // constant joins the adder tree
   function signed [V_W-1:0] rotate;
-    input signed [IN_W-1:0] first;
-    input signed [IN_W-1:0] second;
+    input [ODD*MULT_W-1:0] first;
+    input [ODD*MULT_W-1:0] second;
     input signed [ROT_W:0] first_coef;
     input signed [ROT_W:0] second_coef;
     // The bits below the rounding point are dropped
@@ -45,7 +82,7 @@ module imt_crx_bps_metric (
     reg signed [PROD_W-1:0] biased;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      biased = first * first_coef + second * second_coef + ROUND_HALF;
+      biased = times_coef(first, first_coef) + times_coef(second, second_coef) + ROUND_HALF;
       rotate = biased[CRX_BPS_ROT_SHIFT+V_W-1:CRX_BPS_ROT_SHIFT];
     end
   endfunction
@@ -81,14 +118,14 @@ module imt_crx_bps_metric (
     if (valid_s1) begin
       for (phase = 0; phase < PHASES; phase = phase + 1) begin : rotation
         reg signed [ROT_W:0] cosine, sine;
-        reg signed [IN_W-1:0] part_re, part_im;
+        reg [ODD*MULT_W-1:0] part_re, part_im;
         cosine = {1'b0, CRX_BPS_COS_TABLE[phase*ROT_W+:ROT_W]};
         sine   = {CRX_BPS_SIN_TABLE[phase*ROT_W+ROT_W-1], CRX_BPS_SIN_TABLE[phase*ROT_W+:ROT_W]};
         for (sym = 0; sym < SYMS; sym = sym + 1) begin
-          part_re = reduced_s1[sym*2*IN_W+:IN_W];
-          part_im = reduced_s1[sym*2*IN_W+IN_W+:IN_W];
+          part_re = reduced_s1[(2*sym)*ODD*MULT_W+:ODD*MULT_W];
+          part_im = reduced_s1[(2*sym+1)*ODD*MULT_W+:ODD*MULT_W];
           bps_rot_s2[(phase*SYMS+sym)*2*V_W+:V_W] <= rotate(part_re, part_im, cosine, sine);
-          bps_rot_s2[(phase*SYMS+sym)*2*V_W+V_W+:V_W] <= rotate(part_im, -part_re, cosine, sine);
+          bps_rot_s2[(phase*SYMS+sym)*2*V_W+V_W+:V_W] <= rotate(part_im, part_re, cosine, -sine);
         end
       end
     end
