@@ -183,7 +183,7 @@ Pipeline and latency
    * - Stage
      - Registered result
    * - 1
-     - Input word
+     - Input word, and the odd multiples 1, 3, .., 15 of r of every part
    * - 2
      - Rotated parts v for every symbol and test phase
    * - 3
@@ -216,7 +216,10 @@ The phase search rotates 1,344 symbols by constants every cycle (21
 symbols, 2 polarizations, 32 test phases). The quarter-size input (9 bits)
 and the half-step output resolution keep each rotation to two 9-bit
 constant products per part, and the clamp of the distance to 23 keeps each
-square to 5 bits. The receiver's plan estimates that 32 test phases and one
+square to 5 bits. Every coefficient is at most 8 bits, so each product is
+the sum of two odd multiples of r, one per nibble of the coefficient,
+shifted into place. The input stage registers the eight odd multiples once
+for all 32 test phases. The receiver's plan estimates that 32 test phases and one
 phase per word leave about 2.35 degrees rms at a 200 kHz linewidth, 0.16 dB
 of the 0.5 dB implementation penalty. That share, and the cost of the
 reduced metric precision, have not been measured on the RTL yet.
