@@ -6,7 +6,6 @@ class imt_crx_nco_model;
   // Oscillator
   int  freq;
   int  base;
-  bit  started;
 
   // Settings taken at the last two multiples of 64
   int  freq_init;
@@ -40,7 +39,6 @@ class imt_crx_nco_model;
   function void reset();
     freq = 0;
     base = 0;
-    started = 0;
     freq_init = 0;
     for (int n = 0; n < 3; n++) begin
       gain_now[n] = 0;
@@ -112,7 +110,7 @@ class imt_crx_nco_model;
     gain_now[0] = cfg.freq_gain;
     gain_now[1] = cfg.slope_gain;
     gain_now[2] = cfg.fd_thresh;
-    freq_init = cfg.freq_init;
+    freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
     k = (w >> 6) - 2;
 
     // Loop update from interval k with the gains taken at word 64(k+1)
@@ -146,18 +144,17 @@ class imt_crx_nco_model;
   endfunction
 
   // Derotate one equalizer word and feed the detector
-  function void process(const ref crx_sym_word_t in_word, int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
-                        ref int grad_phase[CRX_GRAD_LANES]);
+  function void process(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
+                        output int grad_phase[CRX_GRAD_LANES]);
     int phase;
     int index;
     if (w == 0) begin
       gain_now[0] = cfg.freq_gain;
       gain_now[1] = cfg.slope_gain;
       gain_now[2] = cfg.fd_thresh;
-      freq_init = cfg.freq_init;
-      freq = cfg.freq_init;
+      freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
+      freq = freq_init;
       base = 0;
-      started = 1;
     end else if ((w & 63) == 0) boundary(w, cfg);
 
     for (int j = 0; j < CRX_SYMS; j++) begin
@@ -181,7 +178,7 @@ class imt_crx_nco_model;
     detect(out.yi, out.yq, index);
   endfunction
 
-  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], int index);
+  function void detect(const ref int sym_i[CRX_SYMS], const ref int sym_q[CRX_SYMS], input int index);
     int a_r, a_i, b_r, b_i;
     longint d_r, d_i, e_r, e_i;
     for (int i = 0; i < CRX_FREQ_PAIRS; i++) begin
@@ -191,11 +188,23 @@ class imt_crx_nco_model;
       b_i = crx_rnd_int(sym_q[2*i], 3);
       d_r = a_r * b_r + a_i * b_i;
       d_i = a_i * b_r - a_r * b_i;
+
+      // Leave out pairs with a symbol on the middle ring
+      if (middle_ring(a_r, a_i) || middle_ring(b_r, b_i)) begin
+        d_r = 0;
+        d_i = 0;
+      end
       e_r = crx_sat_long(crx_rnd(d_r * d_r - d_i * d_i, 6), 32767);
       e_i = crx_sat_long(crx_rnd(2 * d_r * d_i, 6), 32767);
       det_r[index] += crx_rnd(e_r * e_r - e_i * e_i, 10);
       det_i[index] += crx_rnd(2 * e_r * e_i, 10);
     end
+  endfunction
+
+  static function bit middle_ring(int value_r, int value_i);
+    int power;
+    power = value_r * value_r + value_i * value_i;
+    return power > 96 && power < 224;
   endfunction
 
   // Slope of a released word; locked is acq_locked in its release cycle

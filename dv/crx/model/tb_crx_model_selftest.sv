@@ -3,6 +3,10 @@
 module tb_crx_model_selftest;
   import imt_crx_model_pkg::*;
 
+  `include "imt_crx_phase_tables.vh"
+  `include "imt_crx_adapt_cos.vh"
+  `include "imt_crx_recip.vh"
+
   localparam int PILOT_LANE = 7;
   localparam int AMP = 16;
   localparam int BIT_RING = 1 << 16;
@@ -22,6 +26,10 @@ module tb_crx_model_selftest;
     real         sym_i[2][6];
     real         sym_q[2][6];
     real         phase;
+    int          skew;
+    longint      step_symbol;
+    real         late_i[4];
+    real         late_q[4];
 
     function new(real angle_value, real freq_value, real sigma_value, int seed);
       prbs_x = new(0, 7'h5b);
@@ -32,6 +40,12 @@ module tb_crx_model_selftest;
       rand_state = seed;
       symbol_count = 0;
       data_count = 0;
+      skew = 0;
+      step_symbol = -1;
+      for (int k = 0; k < 4; k++) begin
+        late_i[k] = 0.0;
+        late_q[k] = 0.0;
+      end
       phase = 0.0;
       for (int p = 0; p < 2; p++)
         for (int k = 0; k < 6; k++) begin
@@ -84,6 +98,16 @@ module tb_crx_model_selftest;
         sym_i[1][5] = level_i;
         sym_q[1][5] = level_q;
       end
+
+      // Delay polarization Y by whole symbols
+      for (int k = 3; k > 0; k--) begin
+        late_i[k] = late_i[k-1];
+        late_q[k] = late_q[k-1];
+      end
+      late_i[0] = sym_i[1][5];
+      late_q[0] = sym_q[1][5];
+      sym_i[1][5] = late_i[skew];
+      sym_q[1][5] = late_q[skew];
       symbol_count++;
     endfunction
 
@@ -120,6 +144,9 @@ module tb_crx_model_selftest;
             end
           end
 
+          // Turn the carrier a quarter at the step's symbol instant
+          if (half == 0 && symbol_count - 3 == step_symbol) phase = phase + 1.5707963267948966;
+
           // Rotate the polarization, then offset the carrier
           c = $cos(angle);
           s = $sin(angle);
@@ -145,6 +172,7 @@ module tb_crx_model_selftest;
   int             failures;
   int             words;
   int             lock_bound;
+  int             settle;
   int             lock_word;
   int             checked_words;
   int             offset;
@@ -156,6 +184,7 @@ module tb_crx_model_selftest;
   bit [671:0]     word_y;
   longint         bit_errors;
   int             erased_words;
+  int             erased_flags;
 
   // Hard decisions of one output word's 160 lanes, bit 1 for a negative LLR
   function automatic bit [159:0] hard_bits(bit [799:0] value);
@@ -183,37 +212,77 @@ module tb_crx_model_selftest;
     return OFFSET_RANGE + 1;
   endfunction
 
+  // Check the lanes of a partly erased word outside its erased flags
+  function automatic void check_unerased(bit [799:0] value, bit [7:0] flags, int unsigned word_index);
+    bit [159:0] diff;
+    if (offset > OFFSET_RANGE) return;
+    diff = hard_bits(value) ^ sent_bits(longint'(word_index) * CRX_DATA_SYMS + offset);
+    for (int g = 0; g < CRX_ERASE_GROUPS; g++)
+      if (!flags[g] && diff[CRX_ERASE_SPAN*g+:CRX_ERASE_SPAN] != 0) begin
+        $error("output word %0d carries wrong bits in unerased group %0d", word_index, g);
+        failures++;
+      end
+  endfunction
+
+  // Compare the model's tables, built from the chapters' formulas, with the generated ones
+  function automatic int check_tables();
+    int errors;
+    errors = 0;
+    for (int k = 0; k <= 256; k++) begin
+      if (imt_crx_tables::sine[k] != int'(CRX_SIN_TABLE[12*k+:12])) errors++;
+      if (model.adapt_unit.cosine[k] != int'(CRX_ADAPT_COS[11*k+:11])) errors++;
+    end
+    for (int b = 0; b < CRX_BPS_PHASES; b++) begin
+      if (model.bps_unit.rot_c[b] != int'(CRX_BPS_COS_TABLE[8*b+:8])) errors++;
+      if (model.bps_unit.rot_s[b] != int'($signed(CRX_BPS_SIN_TABLE[8*b+:8]))) errors++;
+    end
+    for (int n = 0; n < 20; n++)
+      if (imt_crx_nco_model::atan_step(n) != int'(CRX_ATAN_TABLE[20*n+:20])) errors++;
+    for (int j = 0; j < 64; j++)
+      if (model.demap_unit.recip[j] != int'(CRX_DEM_RECIP_TABLE[CRX_DEM_RECIP_W*j+:CRX_DEM_RECIP_W])) errors++;
+    return errors;
+  endfunction
+
   initial begin
     real    angle;
     real    freq;
     real    sigma;
     int     seed;
+    bit [31:0] status;
 
     if (!$value$plusargs("words=%d", words)) words = 12000;
     if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("settle=%d", settle)) settle = 8;
     angle = 0.2;
     freq = 2.0e-4;
     sigma = 1.5;
-    if ($value$plusargs("sigma=%f", sigma)) ;
+    void'($value$plusargs("sigma=%f", sigma));
+    void'($value$plusargs("freq=%f", freq));
+    void'($value$plusargs("angle=%f", angle));
     failures = 0;
     lock_word = -1;
     checked_words = 0;
     offset = OFFSET_RANGE + 1;
     bit_errors = 0;
     erased_words = 0;
+    erased_flags = 0;
     expected_word = 0;
 
     $display("selftest: %0d words, rotation %0.2f rad, offset %0.1e cycles per sample, sigma %0.1f",
              words, angle, freq / 2.0, sigma);
     model = new();
     source = new(angle, freq, sigma, seed);
+    if ($value$plusargs("step=%d", source.step_symbol))
+      $display("selftest: quarter-turn carrier step at symbol %0d", source.step_symbol);
+    if ($value$plusargs("skew=%d", source.skew)) $display("selftest: Y delayed by %0d symbols", source.skew);
+    if (check_tables() != 0) begin
+      $error("%0d constant table entries differ from the generated tables", check_tables());
+      failures++;
+    end else $display("selftest: constant tables agree with the generated ones");
     model.reset_registers();
     model.reset_datapath();
 
-    // Raise BPS_LIMIT to three times the mean, because at the reset value of twice the
-    // mean the metric's own spread flags about one word in a thousand in steady noise
-    model.write_register(12'h018, 32'd96);
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
@@ -230,9 +299,13 @@ module tb_crx_model_selftest;
         end
         expected_word = out_word + 1;
 
-        // Check every word released well after lock
-        if (lock_word >= 0 && int'(out_word) > lock_word + 8) begin
-          if (erase != 0) begin
+        // Check every word released once the decision-directed taps have settled after lock
+        if (lock_word >= 0 && int'(out_word) > lock_word + settle) begin
+          if (erase != 0 && source.step_symbol >= 0) begin
+            erased_words++;
+            erased_flags += $countones(erase);
+            check_unerased(llr, erase, out_word);
+          end else if (erase != 0) begin
             erased_words++;
             if (erased_words <= 5) $error("output word %0d erased (flags %b) while locked", out_word, erase);
             failures++;
@@ -268,6 +341,34 @@ module tb_crx_model_selftest;
     end
     if (checked_words < (words - lock_bound) / 2) begin
       $error("only %0d words checked", checked_words);
+      failures++;
+    end
+    // Counters and status against what the test saw
+    model.write_register(CRX_REG_CNT_CTRL, 32'h1);
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT) != expected_word) begin
+      $error("WORDS_OUT reads %0d, %0d words were popped", model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_WORDS_OUT),
+             expected_word);
+      failures++;
+    end
+    if (model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS) != 0 ||
+        model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS) != (source.step_symbol >= 0 ? 1 : 0)) begin
+      $error("%0d lock losses and %0d slips counted, none and %0d expected",
+             model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_LOCK_LOSS),
+             model.read_register(CRX_REG_CNT_BASE + 4 * CRX_CNT_SLIPS), source.step_symbol >= 0 ? 1 : 0);
+      failures++;
+    end
+    if (source.step_symbol >= 0) begin
+      $display("selftest: the step erased %0d flags in %0d words", erased_flags, erased_words);
+      if (erased_flags > 9) begin
+        $error("the step erased %0d flags, at most 9 (180 lanes) expected", erased_flags);
+        failures++;
+      end
+    end
+    status = 32'h7;
+    status[3] = $cos(angle) * $cos(angle) < 0.5;
+    status[5:4] = 2'(source.skew);
+    if (model.read_register(CRX_REG_STATUS) != status) begin
+      $error("STATUS reads %h, %h expected", model.read_register(CRX_REG_STATUS), status);
       failures++;
     end
     $display("selftest: lock word %0d, %0d words checked, %0d bit errors, %0d erased words",

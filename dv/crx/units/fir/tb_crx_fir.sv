@@ -125,6 +125,10 @@ module tb_crx_fir;
   int reset_cycles_left;
   bit valid_at_release;
   bit edge_accepted = 1'b0;
+  bit reset_at_edge = 1'b0;
+  bit edge_reset_request = 1'b0;
+  bit edge_release_request = 1'b0;
+  bit first_word_due = 1'b0;
 
   // Coverage of the cases the test must reach
   int cov_raw_min = 0;
@@ -149,6 +153,9 @@ module tb_crx_fir;
   int cov_tap_change = 0;
   int cov_history_nonzero = 0;
   int cov_sat_at_limit = 0;
+  int cov_tag_wrap = 0;
+  int cov_resets_at_edge = 0;
+  bit require_wrap = 1'b0;
   int cov_los_at_thresh = 0;
 
   function automatic void fail(string what);
@@ -288,6 +295,7 @@ module tb_crx_fir;
     e = in_queue.pop_front();
     if (e.due != cycle) fail($sformatf("word %0d on the input bus at cycle %0d, expected %0d", e.index, cycle, e.due));
     if (in_tag !== CRX_TAG_W'(e.index)) fail($sformatf("word %0d: in_tag %0d", e.index, in_tag));
+    if (e.index > 0 && in_tag == 0) cov_tag_wrap++;
     if (in_x_ext !== e.x_ext) fail($sformatf("word %0d: in_x_ext differs", e.index));
     if (in_y_ext !== e.y_ext) fail($sformatf("word %0d: in_y_ext differs", e.index));
     if (in_sat_count !== CRX_SAT_CNT_W'(e.sat_count))
@@ -366,7 +374,11 @@ module tb_crx_fir;
   always @(posedge clk) begin
     cycle++;
     edge_accepted = rst_n === 1'b1 && in_valid === 1'b1;
-    if (!rst_n) begin
+    if (imt_chk_pkg::startup_hold) begin
+      model_reset();
+      cfg_los_thresh <= pending_los;
+      cfg_sat_limit  <= pending_sat;
+    end else if (!rst_n) begin
       if (in_valid !== 1'b0 || fir_valid !== 1'b0) fail("valid output during reset");
       model_reset();
       cfg_los_thresh <= pending_los;
@@ -403,6 +415,19 @@ module tb_crx_fir;
   end
 
   // Stimulus
+
+  // Assert and release the reset at a clock edge on request
+  always @(posedge clk) begin
+    if (edge_reset_request) begin
+      rst_n <= 1'b0;
+      edge_reset_request = 1'b0;
+      cov_resets_at_edge++;
+    end
+    if (edge_release_request) begin
+      rst_n <= 1'b1;
+      edge_release_request = 1'b0;
+    end
+  end
 
   function automatic logic [CRX_ADC_W-1:0] pick_component();
     int value;
@@ -530,6 +555,7 @@ module tb_crx_fir;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("words=%d", min_words)) min_words = 3000;
+    require_wrap = $test$plusargs("require_wrap");
     words_target = min_words + min_words / 5;
     words_driven = 0;
     resets_done = 0;
@@ -537,6 +563,8 @@ module tb_crx_fir;
     phase_words = 0;
     next_reset = $urandom_range(300, 800);
 
+    // Hold the checks until a random start state has seen a reset edge
+    imt_chk_pkg::startup_hold = 1'b1;
     rst_n = 1'b0;
     crx_in_valid = 1'b0;
     crx_in_x = '0;
@@ -546,7 +574,9 @@ module tb_crx_fir;
     new_taps();
     new_settings();
     new_phase();
-    repeat (4) @(negedge clk);
+    @(negedge clk);
+    imt_chk_pkg::startup_hold = 1'b0;
+    repeat (3) @(negedge clk);
     rst_n = 1'b1;
     $display("tb_crx_fir: seed %0d, at least %0d words", seed, min_words);
 
@@ -561,22 +591,39 @@ module tb_crx_fir;
 
       if ($urandom_range(0, 99) < setting_change_pct) new_settings();
 
-      // Datapath reset in mid-traffic
-      if (rst_n && words_driven >= next_reset && resets_done < 4) begin
+      // Drive a word in the first cycle after a release at an edge
+      if (first_word_due) begin
+        first_word_due = 1'b0;
+        new_word(valid_at_release || $urandom_range(0, 1));
+        if (crx_in_valid) cov_first_after_reset++;
+        if (crx_in_valid) words_driven++;
+        continue;
+      end
+
+      // Datapath reset in mid-traffic, every other one asserted and released at a clock edge
+      // as the reset synchronizer does, the others between edges
+      if (rst_n && !edge_reset_request && words_driven >= next_reset && resets_done < 6) begin
         if (in_queue.size() > 0 || fir_queue.size() > 0) cov_resets_busy++;
-        rst_n = 1'b0;
+        reset_at_edge = resets_done % 2 == 1;
+        if (reset_at_edge) edge_reset_request = 1'b1;
+        else rst_n = 1'b0;
         reset_cycles_left = $urandom_range(1, 5);
         valid_at_release = $urandom_range(0, 1);
         resets_done++;
-        next_reset = words_driven + $urandom_range(300, 900);
-      end else if (!rst_n) begin
+        next_reset = words_driven + $urandom_range(300, 700);
+      end else if (!rst_n && !edge_release_request) begin
         reset_cycles_left--;
         if (reset_cycles_left <= 0) begin
-          rst_n = 1'b1;
-          new_word(valid_at_release || $urandom_range(0, 1));
-          if (crx_in_valid) cov_first_after_reset++;
-          if (crx_in_valid) words_driven++;
-          continue;
+          if (reset_at_edge) begin
+            edge_release_request = 1'b1;
+            first_word_due = 1'b1;
+          end else begin
+            rst_n = 1'b1;
+            new_word(valid_at_release || $urandom_range(0, 1));
+            if (crx_in_valid) cov_first_after_reset++;
+            if (crx_in_valid) words_driven++;
+            continue;
+          end
         end
       end
 
@@ -616,8 +663,9 @@ module tb_crx_fir;
              cov_out_pos_sat, cov_out_neg_sat, cov_out_inside, cov_out_edge, cov_tie_pos, cov_tie_neg);
     $display("tb_crx_fir: taps +2047 %0d, -2047 %0d, tap changes %0d", cov_tap_pos_max, cov_tap_neg_max,
              cov_tap_change);
-    $display("tb_crx_fir: resets in traffic %0d, word at release %0d, back to back %0d, gaps %0d, history %0d",
-             cov_resets_busy, cov_first_after_reset, cov_back_to_back, cov_gaps, cov_history_nonzero);
+    $display("tb_crx_fir: tag wraps %0d", cov_tag_wrap);
+    $display("tb_crx_fir: resets in traffic %0d (%0d at an edge), word at release %0d, back to back %0d, gaps %0d, history %0d",
+             cov_resets_busy, cov_resets_at_edge, cov_first_after_reset, cov_back_to_back, cov_gaps, cov_history_nonzero);
 
     if (in_queue.size() != 0 || fir_queue.size() != 0) fail("words left in flight after the drain");
     if (cycle >= WATCHDOG) fail("watchdog expired");
@@ -632,7 +680,9 @@ module tb_crx_fir;
       fail("output saturation cases not reached");
     if (cov_tie_pos == 0 || cov_tie_neg == 0) fail("rounding ties not reached");
     if (cov_tap_pos_max == 0 || cov_tap_neg_max == 0 || cov_tap_change == 0) fail("tap cases not reached");
-    if (cov_resets_busy < 2 || cov_first_after_reset == 0) fail("reset cases not reached");
+    if (cov_resets_busy < 2 || cov_resets_at_edge < 2 || cov_first_after_reset == 0)
+      fail("reset cases not reached");
+    if (require_wrap && cov_tag_wrap == 0) fail("the tag did not wrap");
     if (cov_back_to_back == 0 || cov_gaps == 0 || cov_history_nonzero == 0) fail("traffic cases not reached");
 
     if (errors == 0) $display("TEST PASSED");

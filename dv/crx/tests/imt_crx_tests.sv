@@ -1,0 +1,715 @@
+// Receiver top-level tests
+
+// Clean static channel
+class imt_crx_test_static extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+  endfunction
+endclass
+
+// Identity channel sampled on time, the receiver's initialized taps already right
+class imt_crx_test_clean extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_IDENTITY;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+          phase_msym == 0;
+          carrier_mdeg inside {[-40000 : 40000]};
+        })
+      $fatal(1, "channel settings did not randomize");
+  endfunction
+endclass
+
+// Pre-FEC BER after lock near BER 1e-2, against theory less the implementation penalty target of 0.5 dB
+class imt_crx_test_ber extends imt_crx_test;
+  int measure_cdb = 1450;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 4000;
+    ber_bound_db = 0.5;
+    require_check("ber_bound");
+  endfunction
+
+  // Acquire at 20 dB, then measure at the lower Es/N0 after the receiver has settled
+  virtual function void after_lock(int next_word);
+    env.ch.set_esn0(measure_cdb);
+    env.sb.set_noise(measure_cdb / 100.0, 1);
+    env.sb.ber_from_word = next_word + 300;
+    $display("%s: Es/N0 %0.2f dB from word %0d, BER counted from word %0d", name, measure_cdb / 100.0, next_word,
+             next_word + 300);
+  endfunction
+endclass
+
+// Rotating polarization with DGD, which the adaptation must follow
+class imt_crx_test_adapt extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1800;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 50;
+          dgd_dps == 300;
+          linewidth_khz == 100;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 2000;
+  endfunction
+endclass
+
+// Frequency offset that the frequency loop must remove
+class imt_crx_test_freq extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1800;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 200;
+          freq_khz inside {-200000, 200000};
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 1500;
+    acquire_limit = 12000;
+  endfunction
+endclass
+
+// Forced quadrant slip: a 50 degree step at a word boundary, once gap-free and once with a pause after it
+class imt_crx_test_slip extends imt_crx_test;
+  int slip_word = 1200;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 800;
+    twin_gap_percent = 0;
+    required_slips = 2;
+  endfunction
+
+  virtual function void place();
+    if (env.twin_drv == null) $fatal(1, "%s needs the twin receiver of the CRX_TWIN build", name);
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    slip_word = 64 * ((next_word + 300) / 64) + 20;
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = slip_word;
+    ev.sample = 0;
+    ev.angle_mdeg = ($urandom_range(0, 1) ? 50000 : -50000);
+    void'($value$plusargs("slip_mdeg=%d", ev.angle_mdeg));
+    env.add_event(ev);
+    env.twin_drv.pause_after[slip_word+1] = 40;
+    $display("%s: forced slip of %0d mdeg at word %0d, the gapped receiver pauses 40 cycles after it", name,
+             ev.angle_mdeg, slip_word);
+
+    // A quarter-turn channel step inside a later word, with the same pause after it
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = slip_word + 200;
+    ev.sample = $urandom_range(0, 41);
+    ev.angle_mdeg = 90000;
+    env.add_event(ev);
+    env.twin_drv.pause_after[ev.word+1] = 40;
+    $display("%s: %s, the gapped receiver pauses 40 cycles after it", name, ev.describe());
+  endfunction
+endclass
+
+// Quarter-turn channel steps inside words at symbol positions across the word
+class imt_crx_test_step extends imt_crx_test;
+  int first_step = 200;
+  int spacing = 100;
+  int steps = 12;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = first_step + spacing * steps + 200;
+    required_slips = steps;
+    require_check("step_symbols");
+  endfunction
+
+  virtual function void place();
+    env.sb.check_step_erasure = 1;
+    env.sb.verbose_steps = 1;
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    for (int i = 0; i < steps; i++) begin
+      ev = new();
+      ev.kind = CRX_EV_PHASE_JUMP;
+      ev.word = next_word + first_step + spacing * i;
+      ev.sample = (2 * ((chan.pilot_lane + 1 + (i * 7) % 20) % 21)) + (i % 2);
+      ev.angle_mdeg = (i % 3 == 2) ? -90000 : 90000;
+      env.add_event(ev);
+      $display("%s: quarter-turn step %0d at word %0d sample %0d", name, i, ev.word, ev.sample);
+    end
+  endfunction
+
+  // Every step must have met aligned locked words, so that its symbols and erasures were judged
+  virtual function void finish();
+    int covered;
+    foreach (env.sb.step_words[i]) if (env.sb.step_words[i] > 0) covered++;
+    $display("%s: %0d of %0d steps judged on aligned locked words", name, covered, steps);
+    if (covered == steps) check_ran("step_symbols");
+  endfunction
+endclass
+
+// The same words with and without random valid gaps give the same output words
+class imt_crx_test_gaps extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb inside {[1800 : 2200]};
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps inside {[0 : 100]};
+          linewidth_khz inside {[0 : 100]};
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 800;
+    twin_gap_percent = 25;
+    min_twin_words = 1000;
+  endfunction
+
+  virtual function void place();
+    if (env.twin_drv == null) $fatal(1, "%s needs the twin receiver of the CRX_TWIN build", name);
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = next_word + 300;
+    ev.sample = 0;
+    ev.angle_mdeg = 50000;
+    env.add_event(ev);
+  endfunction
+endclass
+
+// Constrained-random run
+class imt_crx_test_random extends imt_crx_test;
+  imt_crx_scenario scenario;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+    scenario = new();
+  endfunction
+
+  virtual function void configure();
+    if ($test$plusargs("zero_offset")) scenario.c_zero_offset.constraint_mode(1);
+    if (!scenario.randomize()) $fatal(1, "scenario did not randomize");
+    chan = scenario.chan;
+    words = scenario.words;
+    gap_percent = scenario.gap_percent;
+    gap_max = scenario.gap_max;
+    expect_lock = 0;
+    expect_hold = 0;
+    scenario.describe();
+  endfunction
+
+  virtual function void place();
+    foreach (scenario.events[i]) env.add_event(scenario.events[i]);
+    foreach (scenario.reg_writes[i]) env.place_write(scenario.reg_writes[i]);
+  endfunction
+endclass
+
+// Each reset alone in mid-traffic, with an access in the first cycle after it
+class imt_crx_test_resets extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 1800;
+    expect_hold = 0;
+    require_check("presetn_first_cycle_access");
+    require_check("crx_rst_n_first_cycle_word");
+  endfunction
+
+  virtual task traffic();
+    bit [31:0] value;
+    bit [31:0] loop;
+    imt_crx_apb_request r;
+    int start;
+
+    // Register reset alone with a read waiting in its access phase
+    wait (lock_word >= 0);
+    env.wait_words(300);
+    $display("%s: presetn alone at word %0d", name, env.accepted_words);
+    env.apb.write(CRX_REG_DEMAP, 32'h0000_0014);
+    fork
+      env.reset_pulse(0, 5);
+    join_none
+    env.wait_cycles(2);
+    r = env.apb.post(0, CRX_REG_ID, 0, 1);
+    wait (r.done);
+    if (r.done_cycle == env.run_start[0]) check_ran("presetn_first_cycle_access");
+    else $error("%s: the read waiting in reset completed in cycle %0d, the register domain runs from %0d", name,
+                r.done_cycle, env.run_start[0]);
+    if ($value$plusargs("freq_loop=%h", loop)) env.apb.write(CRX_REG_FREQ_LOOP, loop);
+
+    // Restart the counters at a quiet point, because events in the cycles that presetn takes effect are lost
+    // at a cycle that a word-level model does not see
+    env.wait_words(200);
+    env.drv.enabled = 0;
+    while (!env.quiet) env.wait_cycles(1);
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_CLEAR);
+    env.drv.enabled = 1;
+
+    // Datapath reset alone under traffic; the word on the bus in its first running cycle must be accepted
+    env.wait_words(400);
+    $display("%s: crx_rst_n alone at word %0d", name, env.accepted_words);
+    start = env.cycle;
+    env.reset_pulse(1, 5);
+    while (env.run_start[1] <= start || env.cycle < env.run_start[1] + 2) env.wait_cycles(1);
+    if (env.cov.hits.exists("word_first_cycle_after_crx_rst_n")) check_ran("crx_rst_n_first_cycle_word");
+    else $error("%s: no word accepted in the first running cycle %0d after crx_rst_n", name, env.run_start[1]);
+  endtask
+endclass
+
+// Tap load refused outside freeze, accepted inside it and read back exactly
+class imt_crx_test_tap_load extends imt_crx_test;
+  bit [31:0] staged[CRX_TAP_COUNT];
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_IDENTITY;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+          phase_msym == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 900;
+    require_check("load_refused");
+    require_check("load_read_back");
+  endfunction
+
+  virtual task traffic();
+    imt_crx_apb_request r;
+    bit [31:0] value;
+    int mismatches;
+
+    // Outside freeze the load is refused
+    wait (lock_word >= 0);
+    env.wait_words(50);
+    r = env.apb.post(1, CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
+    wait (r.done);
+    if (r.error) check_ran("load_refused");
+    else $error("%s: TAP_LOAD outside freeze was accepted", name);
+
+    // Freeze, wait for its commit, stage identity taps with small random side taps, load
+    env.apb.write(CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+    env.wait_words(140);
+    for (int i = 0; i < CRX_TAP_COUNT; i++) begin
+      int tap_i;
+      int tap_q;
+      tap_i = (i == 4 || i == 31) ? CRX_TAP_ONE : $urandom_range(0, 16) - 8;
+      tap_q = $urandom_range(0, 16) - 8;
+      staged[i] = {4'd0, 12'(tap_q), 4'd0, 12'(tap_i)};
+      env.apb.write(CRX_REG_TAP_STAGE_BASE + 12'(4 * i), staged[i]);
+    end
+    env.apb.write(CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
+    env.wait_words(200);
+
+    // Read every applied tap back while frozen
+    mismatches = 0;
+    for (int i = 0; i < CRX_TAP_COUNT; i++) begin
+      env.apb.write(CRX_REG_TAP_INDEX, i);
+      env.apb.read(CRX_REG_TAP_DATA, value, 1);
+      if ((value & 32'h0fff_0fff) != staged[i]) begin
+        mismatches++;
+        $error("%s: tap %0d reads %08h after the load of %08h", name, i, value, staged[i]);
+      end
+    end
+    if (mismatches == 0) check_ran("load_read_back");
+    env.apb.write(CRX_REG_CTRL, 0);
+  endtask
+endclass
+
+// Polarization swap and the state whose fourth powers cancel
+class imt_crx_test_pol extends imt_crx_test;
+  crx_pol_mode_e mode;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif, crx_pol_mode_e mode);
+    super.new(name, vif, twin_vif);
+    this.mode = mode;
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1800;
+          pol_mode == mode;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 100;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 1500;
+    acquire_limit = 12000;
+  endfunction
+endclass
+
+// Sample slip in mid-traffic, which moves the pilot lane
+class imt_crx_test_sample_slip extends imt_crx_test;
+  int slip_word = -1;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 1500;
+    expect_hold = 0;
+    require_check("lock_lost");
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    ev = new();
+    ev.kind = $urandom_range(0, 1) ? CRX_EV_SAMPLE_DROP : CRX_EV_SAMPLE_REPEAT;
+    ev.word = next_word + 200;
+    ev.sample = $urandom_range(0, 41);
+    env.add_event(ev);
+    slip_word = ev.word;
+    $display("%s: %s", name, ev.describe());
+  endfunction
+
+  // Lock must fall within the loss window after the slip, plus the words in the pilot delay line
+  virtual function void finish();
+    foreach (env.lock_fall_words[i])
+      if (env.lock_fall_words[i] > slip_word) begin
+        $display("%s: lock lost at word %0d, %0d words after the slip", name, env.lock_fall_words[i],
+                 env.lock_fall_words[i] - slip_word);
+        if (env.lock_fall_words[i] - slip_word <= CRX_LOSS_WINDOW + CRX_PILOT_DELAY + 2) check_ran("lock_lost");
+        break;
+      end
+  endfunction
+endclass
+
+// A setting write, a forced slip and a loss of signal on one commit boundary word
+class imt_crx_test_cross extends imt_crx_test;
+  int boundary = 1024;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    span = 1400;
+    expect_hold = 0;
+  endfunction
+
+  virtual function void after_lock(int next_word);
+    imt_crx_channel_event ev;
+    imt_crx_reg_write wr;
+    boundary = 64 * ((next_word + 200) / 64);
+    for (int lag = 0; lag < 3; lag++) begin
+      int at;
+      at = boundary + 384 * lag;
+      $display("%s: write, forced slip and loss of signal at word %0d with lag %0d", name, at, lag);
+      ev = new();
+      ev.kind = CRX_EV_PHASE_JUMP;
+      ev.word = at;
+      ev.sample = 0;
+      ev.angle_mdeg = 50000;
+      env.add_event(ev);
+      ev = new();
+      ev.kind = CRX_EV_LOS;
+      ev.word = at + lag;
+      ev.length = 3;
+      env.add_event(ev);
+      wr = new();
+      if (!wr.randomize() with {
+            kind == CRX_REG_KIND_SETTING;
+            word == at - 1 + lag;
+          })
+        $fatal(1, "crossing write did not randomize");
+      env.place_write(wr);
+    end
+  endfunction
+endclass
+
+// Loss of signal for a long stretch, then the signal back at -500 MHz
+class imt_crx_test_los_return extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1600;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 300;
+          linewidth_khz == 200;
+          freq_khz == -500000;
+        })
+      $fatal(1, "channel settings did not randomize");
+    cma_words = CRX_CMA_WORDS_DEFAULT;
+    acquire_limit = 48000;
+    span = 2000;
+  endfunction
+
+  virtual function void place();
+    imt_crx_channel_event ev;
+    ev = new();
+    ev.kind = CRX_EV_LOS;
+    ev.word = 0;
+    ev.length = 8000;
+    env.add_event(ev);
+  endfunction
+endclass
+
+// Acquisition at the target conditions: DGD on the principal states at a sampling phase
+class imt_crx_test_acquire extends imt_crx_test;
+  bit principal;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif, bit principal);
+    super.new(name, vif, twin_vif);
+    this.principal = principal;
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1600;
+          principal -> pol_mode == CRX_POL_IDENTITY;
+          !principal -> pol_mode == CRX_POL_RANDOM;
+          principal -> pmd_angle_mdeg == 0;
+          rotation_krad_s == 0;
+          dgd_dps == 300;
+          linewidth_khz == 200;
+          freq_khz inside {[-500000 : 500000]};
+        })
+      $fatal(1, "channel settings did not randomize");
+    void'($value$plusargs("phase_msym=%d", chan.phase_msym));
+    cma_words = CRX_CMA_WORDS_DEFAULT;
+    acquire_limit = 40000;
+    span = 2000;
+  endfunction
+endclass
+
+// Gap-free throughput
+class imt_crx_test_long extends imt_crx_test;
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1600;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 50;
+          dgd_dps == 300;
+          linewidth_khz == 200;
+          freq_khz == 200000;
+        })
+      $fatal(1, "channel settings did not randomize");
+    cma_words = CRX_CMA_WORDS_DEFAULT;
+    acquire_limit = 40000;
+    span = 50000;
+  endfunction
+endclass
+
+// Test by name
+function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+  imt_crx_test_clean clean_test;
+  imt_crx_test_ber ber_test;
+  imt_crx_test_static static_test;
+  imt_crx_test_adapt adapt_test;
+  imt_crx_test_freq freq_test;
+  imt_crx_test_slip slip_test;
+  imt_crx_test_step step_test;
+  imt_crx_test_gaps gaps_test;
+  imt_crx_test_random random_test;
+  imt_crx_test_resets resets_test;
+  imt_crx_test_tap_load tap_test;
+  imt_crx_test_pol pol_test;
+  imt_crx_test_sample_slip sample_test;
+  imt_crx_test_cross cross_test;
+  imt_crx_test_los_return los_test;
+  imt_crx_test_acquire acquire_test;
+  imt_crx_test_long long_test;
+  case (name)
+    "clean": begin
+      clean_test = new(name, vif, twin_vif);
+      return clean_test;
+    end
+    "ber": begin
+      ber_test = new(name, vif, twin_vif);
+      return ber_test;
+    end
+    "static", "static_loop": begin
+      static_test = new(name, vif, twin_vif);
+      return static_test;
+    end
+    "adapt": begin
+      adapt_test = new(name, vif, twin_vif);
+      return adapt_test;
+    end
+    "freq": begin
+      freq_test = new(name, vif, twin_vif);
+      return freq_test;
+    end
+    "slip": begin
+      slip_test = new(name, vif, twin_vif);
+      return slip_test;
+    end
+    "step": begin
+      step_test = new(name, vif, twin_vif);
+      return step_test;
+    end
+    "gaps": begin
+      gaps_test = new(name, vif, twin_vif);
+      return gaps_test;
+    end
+    "random": begin
+      random_test = new(name, vif, twin_vif);
+      return random_test;
+    end
+    "resets": begin
+      resets_test = new(name, vif, twin_vif);
+      return resets_test;
+    end
+    "tap_load": begin
+      tap_test = new(name, vif, twin_vif);
+      return tap_test;
+    end
+    "pol_swap": begin
+      pol_test = new(name, vif, twin_vif, CRX_POL_SWAP);
+      return pol_test;
+    end
+    "pol_cancel": begin
+      pol_test = new(name, vif, twin_vif, CRX_POL_CANCEL);
+      return pol_test;
+    end
+    "sample_slip": begin
+      sample_test = new(name, vif, twin_vif);
+      return sample_test;
+    end
+    "cross": begin
+      cross_test = new(name, vif, twin_vif);
+      return cross_test;
+    end
+    "los_return": begin
+      los_test = new(name, vif, twin_vif);
+      return los_test;
+    end
+    "acquire": begin
+      acquire_test = new(name, vif, twin_vif, 0);
+      return acquire_test;
+    end
+    "acquire_principal": begin
+      acquire_test = new(name, vif, twin_vif, 1);
+      return acquire_test;
+    end
+    "long": begin
+      long_test = new(name, vif, twin_vif);
+      return long_test;
+    end
+    default: return null;
+  endcase
+endfunction
