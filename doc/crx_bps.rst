@@ -231,4 +231,5 @@ The bound checker ``imt_crx_bps_checker`` asserts that no output part is
 -512, that every word after the first leaves exactly 10 cycles after the
 next word arrives, in tag order with its flags, that the number of words
 out equals the number in minus the one held, that u moves by at most 16
-steps a word, and that the quarter select is one-hot.
+steps a word, and that the quarter select and the winner of the minimum
+search are one-hot.

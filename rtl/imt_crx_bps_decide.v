@@ -41,6 +41,8 @@ module imt_crx_bps_decide (
   reg     [  CAND*B_W-1:0] bps_cand_idx_s5;
   reg     [    SUMS_W-1:0] bps_sum_s5;
   reg     [       B_W-1:0] bps_best_s6;
+  reg     [      CAND-1:0] bps_winner_s5;
+  reg     [       B_W-1:0] bps_best_s5;
   reg     [    SUMS_W-1:0] bps_sum_s6;
   reg     [     IDX_W-1:0] bps_u_q;
   reg     [    WORD_W-1:0] bps_min_s7;
@@ -113,28 +115,28 @@ module imt_crx_bps_decide (
     end
   end
 
-  // Last three levels of the minimum
+  // Last levels of the minimum: compare every pair of candidates at once. A candidate wins when
+  // it is below every earlier one and not above any later one, so exactly one wins.
+  always @(*) begin
+    for (phase = 0; phase < CAND; phase = phase + 1) begin : winner
+      integer other;
+      bps_winner_s5[phase] = 1'b1;
+      for (other = 0; other < CAND; other = other + 1) begin
+        if (other < phase && !(bps_cand_sum_s5[phase*WIN_W+:WIN_W] < bps_cand_sum_s5[other*WIN_W+:WIN_W]))
+          bps_winner_s5[phase] = 1'b0;
+        if (other > phase && bps_cand_sum_s5[phase*WIN_W+:WIN_W] > bps_cand_sum_s5[other*WIN_W+:WIN_W])
+          bps_winner_s5[phase] = 1'b0;
+      end
+    end
+    bps_best_s5 = {B_W{1'b0}};
+    for (phase = 0; phase < CAND; phase = phase + 1) begin
+      bps_best_s5 = bps_best_s5 | ({B_W{bps_winner_s5[phase]}} & bps_cand_idx_s5[phase*B_W+:B_W]);
+    end
+  end
+
   always @(posedge clk) begin
-    if (valid_s5) begin : last_levels
-      reg [WIN_W-1:0] sums[0:CAND-1];
-      reg [B_W-1:0] idxs[0:CAND-1];
-      integer width;
-      for (phase = 0; phase < CAND; phase = phase + 1) begin
-        sums[phase] = bps_cand_sum_s5[phase*WIN_W+:WIN_W];
-        idxs[phase] = bps_cand_idx_s5[phase*B_W+:B_W];
-      end
-      for (width = CAND / 2; width >= 1; width = width / 2) begin
-        for (phase = 0; phase < width; phase = phase + 1) begin
-          if (sums[2*phase+1] < sums[2*phase]) begin
-            sums[phase] = sums[2*phase+1];
-            idxs[phase] = idxs[2*phase+1];
-          end else begin
-            sums[phase] = sums[2*phase];
-            idxs[phase] = idxs[2*phase];
-          end
-        end
-      end
-      bps_best_s6 <= idxs[0];
+    if (valid_s5) begin
+      bps_best_s6 <= bps_best_s5;
       bps_sum_s6  <= bps_sum_s5;
     end
   end

@@ -123,3 +123,23 @@ bind imt_crx_bps_derot imt_crx_bps_derot_checker u_derot_checker (
   .valid_s7          (valid_s7),
   .bps_quarter_sel_s7(bps_quarter_sel_s7)
 );
+
+module imt_crx_bps_decide_checker (
+  input logic       clk,
+  input logic       rst_n,
+  input logic       valid_s5,
+  input logic [7:0] bps_winner_s5
+);
+
+  // Exactly one candidate wins the minimum search
+  a_winner_onehot: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    valid_s5 |-> $onehot(bps_winner_s5));
+
+endmodule
+
+bind imt_crx_bps_decide imt_crx_bps_decide_checker u_decide_checker (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .valid_s5     (valid_s5),
+  .bps_winner_s5(bps_winner_s5)
+);
