@@ -47,6 +47,10 @@ module imt_crx_nco_loop (
   localparam [TAG_W-1:0] INTERVAL_MASK = INTERVAL_MASK_INT[TAG_W-1:0];
   localparam [TAG_W-1:0] INTERVAL_WORDS = CRX_FREQ_WORDS[TAG_W-1:0];
   localparam [5:0] LAST_OF_INTERVAL = 6'd63;
+  localparam integer SINCE_W = 6;
+  localparam [SINCE_W-1:0] FAST_INTERVALS = 6'd32;
+  localparam [3:0] GAIN_MAX = 4'd15;
+  localparam [3:0] SLOW_STEP = 4'd2;
 
   // Bias v for a division by 2^shift that rounds half away from zero
   function [NCO_W:0] round_bias;
@@ -68,6 +72,9 @@ module imt_crx_nco_loop (
   reg  [            3:0] loop_slope_gain_q;
   reg  [           15:0] loop_thresh_q;
   reg                    loop_started_q;
+  reg  [    SINCE_W-1:0] loop_since_reload_q;
+  wire                   loop_fast;
+  wire [            3:0] loop_gain_now;
   reg  [      IDX_W-1:0] loop_ring_x           [0:CRX_FB_RING-1];
   reg  [      IDX_W-1:0] loop_ring_y           [0:CRX_FB_RING-1];
   reg  [      IDX_W-1:0] loop_prev_x_q;
@@ -149,11 +156,12 @@ module imt_crx_nco_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_freq_q       <= {NCO_W{1'b0}};
-      loop_gain_q       <= 4'd0;
-      loop_slope_gain_q <= 4'd0;
-      loop_thresh_q     <= 16'd0;
-      loop_started_q    <= 1'b0;
+      loop_freq_q         <= {NCO_W{1'b0}};
+      loop_gain_q         <= 4'd0;
+      loop_slope_gain_q   <= 4'd0;
+      loop_thresh_q       <= 16'd0;
+      loop_started_q      <= 1'b0;
+      loop_since_reload_q <= {SINCE_W{1'b0}};
     end else if (loop_word_start) begin
       loop_freq_q <= ({NCO_W{loop_source_sel[0]}} & loop_init_sat)
           | ({NCO_W{loop_source_sel[1]}} & loop_next_freq_q)
@@ -162,8 +170,16 @@ module imt_crx_nco_loop (
       loop_slope_gain_q <= cfg_slope_gain;
       loop_thresh_q <= cfg_fd_thresh;
       loop_started_q <= 1'b1;
+      if (loop_source_sel[0]) loop_since_reload_q <= {SINCE_W{1'b0}};
+      else if (loop_since_reload_q != {SINCE_W{1'b1}})
+        loop_since_reload_q <= loop_since_reload_q + 1'b1;
     end
   end
+
+  // The detector pulls in fast for 32 intervals after a reload, then with a quarter of the gain
+  assign loop_fast = loop_since_reload_q <= FAST_INTERVALS;
+  assign loop_gain_now = loop_fast ? loop_gain_q
+      : (loop_gain_q > GAIN_MAX - SLOW_STEP) ? GAIN_MAX : loop_gain_q + SLOW_STEP;
 
   // Register the released word's feedback and the lock state that comes with it
   always @(posedge clk or negedge rst_n) begin
@@ -281,10 +297,10 @@ module imt_crx_nco_loop (
       if (loop_calc_start) begin
         loop_hold_a <= loop_det_los_q || loop_det_mag_q < {{(MAG_W - 16) {1'b0}}, loop_thresh_q};
         loop_bias_det_a <= loop_locked_all_q ? {(NCO_W + 1) {1'b0}} : round_bias(
-            loop_angle_ext, loop_gain_q
+            loop_angle_ext, loop_gain_now
         );
         loop_bias_slope_a <= round_bias(loop_slope_scaled, loop_slope_gain_q);
-        loop_shift_det_a <= loop_gain_q;
+        loop_shift_det_a <= loop_gain_now;
         loop_shift_slope_a <= loop_slope_gain_q;
       end
       if (loop_calc_a_q) begin

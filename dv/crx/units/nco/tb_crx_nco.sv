@@ -116,6 +116,7 @@ module tb_crx_nco;
 
   longint  base;
   longint  freq;
+  int      last_reload;
   int      word_index;
   expect_t expected[$];
 
@@ -259,10 +260,12 @@ module tb_crx_nco;
     int m;
     longint angle, magnitude, step_det, step_slope, slope;
     bit locked_all;
+    int gain_now;
     settings_t cfg;
     if (w % 64 != 0) return previous;
     m = w / 64;
     if (w == 0 || reload_at.exists(w)) begin
+      last_reload = m;
       if (w != 0) begin
         discard[m-2] = 1'b1;
         discard[m-1] = 1'b1;
@@ -283,7 +286,9 @@ module tb_crx_nco;
       return previous;
     end
     slope = slope_sum(m - 2, 1'b0) + slope_sum(m - 2, 1'b1);
-    step_det = rnd(angle, cfg.gain);
+    // Full gain for the first 32 intervals after a reload, a quarter of it later
+    gain_now = (m - 1 - last_reload <= 32) ? cfg.gain : (cfg.gain + 2 > 15 ? 15 : cfg.gain + 2);
+    step_det = rnd(angle, gain_now);
     // An interval released wholly in lock steers by its slope alone
     locked_all = 1'b1;
     for (int w = 64 * (m - 2); w < 64 * (m - 2) + 64; w++) if (!locked_of[w]) locked_all = 1'b0;
@@ -577,6 +582,7 @@ module tb_crx_nco;
     next_settings = first;
     base = 0;
     freq = 0;
+    last_reload = 0;
     word_index = 0;
     u_x_walk = 0;
     u_y_walk = 0;
