@@ -98,7 +98,8 @@ Counters
      - Counts
      - Cleared
    * - State count
-     - Releases since the state was entered, this one included
+     - Releases since the state was entered, this one included, except
+       releases in CMA whose word has ``CRX_WFLAG_LOS`` set
      - On every change of state, on an acquisition timeout and on restart
    * - Acquisition count
      - Releases made while not LOCKED, this one included
@@ -143,7 +144,8 @@ including the current release. The first that applies sets the next state.
      - LOCKED, limit nonzero, loss window count >= limit
      - CMA
    * - CMA done
-     - CMA and state count >= ``cfg_cma_words`` (at least 1)
+     - CMA, ``pil_ev_flags`` without ``CRX_WFLAG_LOS``, and state count
+       >= ``cfg_cma_words`` (at least 1)
      - LANE
    * - Lane found
      - LANE and ``pil_ev_lane_ok``

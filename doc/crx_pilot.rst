@@ -115,8 +115,10 @@ microarchitecture", section "Buses").
 A pilot is read from its sign bits and checked against the corner level.
 Its corner index c is 0 for (+,+), 1 for (-,+), 2 for (-,-) and 3 for (+,-),
 the sign being negative for a value below zero. The pilot is valid only if
-both |I| >= 2L and |Q| >= 2L with L = CRX_LVL, that is, if both dimensions
-decide the outer level. A pilot bit pair (b_I, b_Q) has the corner index of
+both |I| >= 48 and |Q| >= 48, that is 1.5 L with L = CRX_LVL. The level
+lies below the decision level 2 L on purpose: at the operating Es/N0 and
+phase error, 2 L failed enough pilots to reach LOSS_LIMIT, while 1.5 L
+still rejects every data symbol with an inner component. A pilot bit pair (b_I, b_Q) has the corner index of
 the signs it sends (0 gives +3L). The rotation of a received pilot against
 a predicted one is n = (c_received - c_predicted) mod 4, so that the
 received pilot is the predicted one times i^n. An invalid pilot has no

@@ -104,11 +104,14 @@ module imt_crx_acq (
   wire loss_hit_cfg = loss_event ? loss_event_cfg : loss_keep_cfg;
   wire loss_hit_local = loss_event ? loss_event_local : loss_keep_local;
 
+  // CMA needs signal, so a loss-of-signal word neither counts in CMA nor ends it
+  wire los_word = pil_ev_flags[CRX_WFLAG_LOS];
+
   // Rules in their order
   wire rule_timeout = !st_locked && (cfg_take ? timeout_cfg : timeout_local);
-  wire rule_los = st_locked && pil_ev_flags[CRX_WFLAG_LOS];
+  wire rule_los = st_locked && los_word;
   wire rule_loss = st_locked && (cfg_take ? loss_hit_cfg : loss_hit_local);
-  wire rule_cma = st_cma && (cfg_take ? cma_cfg : cma_local);
+  wire rule_cma = st_cma && !los_word && (cfg_take ? cma_cfg : cma_local);
   wire rule_lane = st_lane && pil_ev_lane_ok;
   wire rule_sync = st_sync && pil_ev_sync_ok;
   wire rule_singular = st_sync && pil_ev_singular;
@@ -164,7 +167,7 @@ module imt_crx_acq (
 
       if (restart || hold || reinit_all_next || state_change) begin
         state_cnt <= {CNT_W{1'b0}};
-      end else begin
+      end else if (!(st_cma && los_word)) begin
         state_cnt <= state_cnt_inc;
       end
 

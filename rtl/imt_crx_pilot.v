@@ -61,8 +61,10 @@ module imt_crx_pilot (
 
   localparam integer TAIL_SYMS = CRX_ALIGN_MAX;
   localparam integer EXT_W = (CRX_SYMS + TAIL_SYMS) * CRX_CSYM_W;
-  localparam integer LVL_OUTER_INT = 2 * CRX_LVL;
-  localparam integer LVL_OUTER_NEG_INT = -2 * CRX_LVL;
+  // Take a pilot component at 1.5 L or more as a corner. The decision level 2 L
+  // failed too many pilots at the operating noise and phase error.
+  localparam integer LVL_OUTER_INT = 3 * CRX_LVL / 2;
+  localparam integer LVL_OUTER_NEG_INT = -3 * CRX_LVL / 2;
   localparam signed [CRX_SYM_W-1:0] LVL_OUTER = LVL_OUTER_INT[CRX_SYM_W-1:0];
   localparam signed [CRX_SYM_W-1:0] LVL_OUTER_NEG = LVL_OUTER_NEG_INT[CRX_SYM_W-1:0];
   localparam [PIL_FILL_W-1:0] FILL_FULL = CRX_PILOT_DELAY[PIL_FILL_W-1:0];

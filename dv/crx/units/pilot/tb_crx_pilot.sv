@@ -384,13 +384,24 @@ module tb_crx_pilot;
     exp_slip[k] = 1'b1;
   endtask
 
-  // Disturb aligned pilot k of output p, turned by a quarter or not a corner
+  // Turn pilot k of output p by 1, 2 or 3 quarters (kinds 1, 6 and 5), or take
+  // it off the corners (kind 2) or to the inner level (kind 4). With
+  // SLIP_CONFIRM 1 a turn is a slip at the pilot and a slip back at the next one.
   task automatic add_bad_pilot(input int p, input int k, input int kind);
-    int kk;
+    int kk, m;
     kk = k + (sc_lane + common_delay()) / SYMS;
-    ch_corrupt[p][raw_pilot(p, k)] = kind;
-    if (!exp_dis[kk]) n_exp_dis++;
-    exp_dis[kk] = 1'b1;
+    m = raw_pilot(p, k);
+    ch_corrupt[p][m] = kind;
+    if (cfg_slip_confirm == 2'd1 && kind != 2 && kind != 4) begin
+      if (!exp_slip[kk]) n_exp_slip++;
+      if (!exp_slip[kk+1]) n_exp_slip++;
+      exp_slip[kk] = 1'b1;
+      exp_slip[kk+1] = 1'b1;
+      track_lag[p][kk] = (ch_quad[p][m] + (kind == 1 ? 1 : (kind == 6 ? 2 : 3))) % 4;
+    end else begin
+      if (!exp_dis[kk]) n_exp_dis++;
+      exp_dis[kk] = 1'b1;
+    end
   endtask
 
   // Raw symbol m of output p as the phase search would give it
@@ -416,6 +427,14 @@ module tb_crx_pilot;
     end else if (ch_corrupt[p][m] == 4) begin
       vi = vi / 3;
       vq = vq / 3;
+    end else if (ch_corrupt[p][m] == 5) begin
+      ti = vq;
+      tq = -vi;
+      vi = ti;
+      vq = tq;
+    end else if (ch_corrupt[p][m] == 6) begin
+      vi = -vi;
+      vq = -vq;
     end
     for (int r = 0; r < ch_quad[p][m]; r++) begin
       ti = -vq;
@@ -782,7 +801,8 @@ module tb_crx_pilot;
       next = CRX_ST_CMA;
     end else if (m_state == CRX_ST_LOCKED && m_loss_limit != 0 && win_new >= m_loss_limit) begin
       next = CRX_ST_CMA;
-    end else if (m_state == CRX_ST_CMA && sc_inc >= (m_cma_words == 0 ? 1 : m_cma_words)) begin
+    end else if (m_state == CRX_ST_CMA && !a_ev_flags[CRX_WFLAG_LOS]
+                 && sc_inc >= (m_cma_words == 0 ? 1 : m_cma_words)) begin
       next = CRX_ST_LANE;
     end else if (m_state == CRX_ST_LANE && a_ev_lane_ok) begin
       next = CRX_ST_SYNC;
@@ -797,7 +817,8 @@ module tb_crx_pilot;
     end
     change = next != m_state;
     enter_locked = change && next == CRX_ST_LOCKED;
-    m_state_cnt = (restart || m_hold || timeout || change) ? 0 : sc_inc;
+    if (restart || m_hold || timeout || change) m_state_cnt = 0;
+    else if (!(m_state == CRX_ST_CMA && a_ev_flags[CRX_WFLAG_LOS])) m_state_cnt = sc_inc;
     if (restart || m_hold || timeout || enter_locked) m_acq_cnt = 0;
     else if (m_state != CRX_ST_LOCKED) m_acq_cnt = ac_inc;
     if (enter_locked) begin
@@ -987,8 +1008,8 @@ module tb_crx_pilot;
     end
   endtask
 
-  // A step on output X whose third confirming pilot is not a corner: three
-  // disagreements, then the slip confirmed at the next pilot
+  // A step on output X whose third pilot is at the inner level with the right
+  // signs: three disagreements, then the slip confirmed at the next pilot
   task automatic plan_lagging_slip(input int i);
     int k, old_quad;
     k = i + (sc_lane + common_delay()) / SYMS;
@@ -1001,6 +1022,22 @@ module tb_crx_pilot;
     end
     exp_slip[k+3] = 1'b1;
     n_exp_dis += 3;
+    n_exp_slip += 1;
+  endtask
+
+  // A step on output Y whose third pilot is turned back: two disagreements,
+  // an agreeing pilot, then the slip confirmed at the next pilot
+  task automatic plan_turned_back_slip(input int i);
+    int k, old_quad;
+    k = i + (sc_lane + common_delay()) / SYMS;
+    old_quad = ch_quad[1][raw_pilot(1, i)];
+    for (int n = raw_pilot(1, i); n < MAX_SYMS; n++) ch_quad[1][n] = (ch_quad[1][n] + 1) % 4;
+    ch_corrupt[1][raw_pilot(1, i + 2)] = 5;
+    for (int d = 0; d < 3; d++) track_lag[1][k+d] = old_quad;
+    exp_dis[k] = 1'b1;
+    exp_dis[k+1] = 1'b1;
+    exp_slip[k+3] = 1'b1;
+    n_exp_dis += 2;
     n_exp_slip += 1;
   endtask
 
@@ -1064,8 +1101,9 @@ module tb_crx_pilot;
     plan_steps(380, 8, 0);
     add_bad_pilot(0, 560, 1);
     add_bad_pilot(1, 570, 1);
-    add_bad_pilot(0, 580, 2);
-    add_bad_pilot(1, 590, 2);
+    add_bad_pilot(0, 580, 5);
+    add_bad_pilot(1, 590, 6);
+    add_bad_pilot(0, 596, 2);
     word_outlier[600] = 2'b01;
     word_flags[606] = 2'b10;
     word_outlier[612] = 2'b10;
@@ -1092,6 +1130,7 @@ module tb_crx_pilot;
     add_bad_pilot(0, 560, 1);
     add_bad_pilot(1, 575, 1);
     plan_lagging_slip(590);
+    plan_turned_back_slip(600);
     word_flags[610] = 2'b10;
     word_outlier[618] = 2'b01;
     run("swap_skew1_wrap", 1'b1);
@@ -1108,8 +1147,10 @@ module tb_crx_pilot;
     sc_delay[1] = 0;
     build_tx(sc_lane);
     plan_steps(380, 8, 3);
-    add_bad_pilot(0, 560, 2);
-    add_bad_pilot(1, 575, 2);
+    add_bad_pilot(0, 560, 6);
+    add_bad_pilot(1, 575, 1);
+    add_bad_pilot(0, 585, 2);
+    add_bad_pilot(1, 592, 4);
     word_flags[600] = 2'b01;
     run("skew2_confirm1");
     check(a_swap == 1'b0 && a_skew == 2'd2, "skew2_confirm1: no swap, skew of two symbols");
@@ -1217,10 +1258,8 @@ module tb_crx_pilot;
         end else if (kind == 1) begin
           word_outlier[w] = 2'($urandom_range(1, 3));
         end else if (kind == 2) begin
-          // Kinds: 1 turned by a quarter (a slip at SLIP_CONFIRM 1), 2 off the corners, 4 inner level
-          bad_kind = $urandom_range(0, 1) ? 2 : 4;
-          if (cfg_slip_confirm != 2'd1 && $urandom_range(0, 2) == 0) bad_kind = 1;
-          add_bad_pilot($urandom_range(0, 1), w, bad_kind);
+          bad_kind = $urandom_range(0, 4);
+          add_bad_pilot($urandom_range(0, 1), w, bad_kind == 0 ? 1 : (bad_kind == 1 ? 5 : (bad_kind == 2 ? 6 : (bad_kind == 3 ? 2 : 4))));
         end else begin
           for (int p = 0; p < 2; p++) begin
             if (p == 0 || $urandom_range(0, 1)) add_step(p, SYMS * w + $urandom_range(0, 20), $urandom_range(1, 3));
