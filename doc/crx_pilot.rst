@@ -118,7 +118,8 @@ the sign being negative for a value below zero. The pilot is valid only if
 both |I| >= 48 and |Q| >= 48, that is 1.5 L with L = CRX_LVL. The level
 lies below the decision level 2 L on purpose: at the operating Es/N0 and
 phase error, 2 L failed enough pilots to reach LOSS_LIMIT, while 1.5 L
-still rejects every data symbol with an inner component. A pilot bit pair (b_I, b_Q) has the corner index of
+still lies between the inner and the outer level, so that a data symbol
+with an inner component is mostly rejected. A pilot bit pair (b_I, b_Q) has the corner index of
 the signs it sends (0 gives +3L). The rotation of a received pilot against
 a predicted one is n = (c_received - c_predicted) mod 4, so that the
 received pilot is the predicted one times i^n. An invalid pilot has no
