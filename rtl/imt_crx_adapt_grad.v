@@ -53,55 +53,72 @@ module imt_crx_adapt_grad (
     end
   endfunction
 
-  // Stage 2: error times conjugate sample for each lane
-  reg signed [PROD_W-1:0] prod_i_u2[0:LANES-1];
-  reg signed [PROD_W-1:0] prod_q_u2[0:LANES-1];
+  // Stage 2: the four real products of each lane
+  // The products are registered before any sum so that the multiplier has the cycle to itself.
+  reg signed [PROD_W-1:0] ii_u2[0:LANES-1];
+  reg signed [PROD_W-1:0] qq_u2[0:LANES-1];
+  reg signed [PROD_W-1:0] qi_u2[0:LANES-1];
+  reg signed [PROD_W-1:0] iq_u2[0:LANES-1];
 
   genvar g;
 
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
-      wire signed [ ERR_W-1:0] e_i = grad_err_u1[g*2*ERR_W+:ERR_W];
-      wire signed [ ERR_W-1:0] e_q = grad_err_u1[g*2*ERR_W+ERR_W+:ERR_W];
-      wire signed [ ADC_W-1:0] x_i = grad_samples_u1[g*2*ADC_W+:ADC_W];
-      wire signed [ ADC_W-1:0] x_q = grad_samples_u1[g*2*ADC_W+ADC_W+:ADC_W];
-      wire signed [PROD_W-1:0] ii = e_i * x_i;
-      wire signed [PROD_W-1:0] qq = e_q * x_q;
-      wire signed [PROD_W-1:0] qi = e_q * x_i;
-      wire signed [PROD_W-1:0] iq = e_i * x_q;
+      wire signed [ERR_W-1:0] e_i = grad_err_u1[g*2*ERR_W+:ERR_W];
+      wire signed [ERR_W-1:0] e_q = grad_err_u1[g*2*ERR_W+ERR_W+:ERR_W];
+      wire signed [ADC_W-1:0] x_i = grad_samples_u1[g*2*ADC_W+:ADC_W];
+      wire signed [ADC_W-1:0] x_q = grad_samples_u1[g*2*ADC_W+ADC_W+:ADC_W];
 
       always @(posedge clk) begin
         if (grad_en) begin
-          prod_i_u2[g] <= ii + qq;
-          prod_q_u2[g] <= qi - iq;
+          ii_u2[g] <= e_i * x_i;
+          qq_u2[g] <= e_q * x_q;
+          qi_u2[g] <= e_q * x_i;
+          iq_u2[g] <= e_i * x_q;
         end
       end
     end
   endgenerate
 
-  // Stage 3: sum over the lanes
+  // Stage 3: error times conjugate sample, summed over the lanes
   reg signed [GRAD_W-1:0] grad_i_u3;
   reg signed [GRAD_W-1:0] grad_q_u3;
 
   always @(posedge clk) begin
     if (grad_en) begin
       grad_i_u3 <= widen(
-          prod_i_u2[0]
+          ii_u2[0]
       ) + widen(
-          prod_i_u2[1]
+          qq_u2[0]
       ) + widen(
-          prod_i_u2[2]
+          ii_u2[1]
       ) + widen(
-          prod_i_u2[3]
+          qq_u2[1]
+      ) + widen(
+          ii_u2[2]
+      ) + widen(
+          qq_u2[2]
+      ) + widen(
+          ii_u2[3]
+      ) + widen(
+          qq_u2[3]
       );
       grad_q_u3 <= widen(
-          prod_q_u2[0]
+          qi_u2[0]
+      ) - widen(
+          iq_u2[0]
       ) + widen(
-          prod_q_u2[1]
+          qi_u2[1]
+      ) - widen(
+          iq_u2[1]
       ) + widen(
-          prod_q_u2[2]
+          qi_u2[2]
+      ) - widen(
+          iq_u2[2]
       ) + widen(
-          prod_q_u2[3]
+          qi_u2[3]
+      ) - widen(
+          iq_u2[3]
       );
     end
   end
