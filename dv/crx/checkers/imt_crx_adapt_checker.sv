@@ -14,6 +14,8 @@ module imt_crx_adapt_checker (
     input logic          up_exists,
     input logic          up_ready,
     input logic [  40:0] samp_slot,
+    input logic [   5:1] err_valid,
+    input logic [   4:1] up_valid,
     input logic [ 863:0] adapt_taps
 );
 
@@ -37,6 +39,26 @@ module imt_crx_adapt_checker (
   // Check the sample ring's slot select
   a_slot_onehot :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot(samp_slot));
+
+  // Check that each valid bit of the error part follows the stage before it
+  a_err_valid_s1 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) err_valid[1] == $past(pil_fb_valid));
+  generate
+    for (genvar n = 2; n <= 5; n++) begin : g_err_valid
+      a_err_valid :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) err_valid[n] == $past(err_valid[n-1]));
+    end
+  endgenerate
+
+  // Check that each valid bit of the update part moves only with a delivered word
+  generate
+    for (genvar n = 2; n <= 4; n++) begin : g_up_valid
+      a_up_valid_moves :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(in_valid) |-> up_valid[n] == $past(up_valid[n-1]));
+      a_up_valid_holds :
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$past(in_valid) |-> $stable(up_valid[n]));
+    end
+  endgenerate
 
   // Check that every multiple of the largest window ends one
   a_end_at_16 :
@@ -154,6 +176,8 @@ bind imt_crx_adapt imt_crx_adapt_checker u_imt_crx_adapt_checker (
     .up_exists   (up_exists),
     .up_ready    (up_ready),
     .samp_slot   (samp_slot),
+    .err_valid   ({err_valid_s5, err_valid_s4, err_valid_s3, err_valid_s2, err_valid_s1}),
+    .up_valid    ({up_valid_u4, up_valid_u3, up_valid_u2, up_valid_u1}),
     .adapt_taps  (adapt_taps)
 );
 
