@@ -36,6 +36,9 @@ module imt_crx_adapt_err (
   localparam integer LOW_W = 11;
   localparam integer LOW_PROD_W = SYM_W + LOW_W + 1;
   localparam integer HIGH_PROD_W = SYM_W + CMA_W - LOW_W;
+  localparam integer COS_LOW_W = 6;
+  localparam integer ROT_LOW_PROD_W = DIFF_W + COS_LOW_W + 1;
+  localparam integer ROT_HIGH_PROD_W = DIFF_W + COS_W - COS_LOW_W + 1;
   localparam integer CMA_OUT_W = CMA_PROD_W - CRX_ADAPT_CMA_SHIFT;
   localparam signed [SYM_W-1:0] LEVEL_1 = CRX_LVL[SYM_W-1:0];
   localparam signed [SYM_W-1:0] LEVEL_2 = LEVEL_1 * 2;
@@ -70,6 +73,17 @@ module imt_crx_adapt_err (
     input signed [LOW_PROD_W-1:0] low;
     begin
       join_cma = {high, {LOW_W{1'b0}}} + {{(CMA_PROD_W - LOW_PROD_W) {low[LOW_PROD_W-1]}}, low};
+    end
+  endfunction
+
+  // Add the partial products of one rotation product
+  function automatic signed [ROT_SUM_W-1:0] join_rot;
+    input signed [ROT_HIGH_PROD_W-1:0] high;
+    input signed [ROT_LOW_PROD_W-1:0] low;
+    reg signed [ROT_SUM_W-1:0] wide_high;
+    begin
+      wide_high = {{(ROT_SUM_W - ROT_HIGH_PROD_W) {high[ROT_HIGH_PROD_W-1]}}, high};
+      join_rot  = (wide_high <<< COS_LOW_W) + {{(ROT_SUM_W - ROT_LOW_PROD_W) {low[ROT_LOW_PROD_W-1]}}, low};
     end
   endfunction
 
@@ -196,21 +210,27 @@ module imt_crx_adapt_err (
   end
 
   // Stage 4: products, the CMA product as two partial products
-  reg signed  [ LOW_PROD_W-1:0] cma_i_low_s4;
-  reg signed  [ LOW_PROD_W-1:0] cma_q_low_s4;
-  reg signed  [HIGH_PROD_W-1:0] cma_i_high_s4;
-  reg signed  [HIGH_PROD_W-1:0] cma_q_high_s4;
-  reg signed  [ ROT_PROD_W-1:0] ic_s4;
-  reg signed  [ ROT_PROD_W-1:0] qs_s4;
-  reg signed  [ ROT_PROD_W-1:0] is_s4;
-  reg signed  [ ROT_PROD_W-1:0] qc_s4;
-  reg         [            1:0] turn_s4;
-  reg         [            2:0] mode_s4;
+  reg signed  [     LOW_PROD_W-1:0] cma_i_low_s4;
+  reg signed  [     LOW_PROD_W-1:0] cma_q_low_s4;
+  reg signed  [    HIGH_PROD_W-1:0] cma_i_high_s4;
+  reg signed  [    HIGH_PROD_W-1:0] cma_q_high_s4;
+  reg signed  [ ROT_LOW_PROD_W-1:0] ic_low_s4;
+  reg signed  [ ROT_LOW_PROD_W-1:0] qs_low_s4;
+  reg signed  [ ROT_LOW_PROD_W-1:0] is_low_s4;
+  reg signed  [ ROT_LOW_PROD_W-1:0] qc_low_s4;
+  reg signed  [ROT_HIGH_PROD_W-1:0] ic_high_s4;
+  reg signed  [ROT_HIGH_PROD_W-1:0] qs_high_s4;
+  reg signed  [ROT_HIGH_PROD_W-1:0] is_high_s4;
+  reg signed  [ROT_HIGH_PROD_W-1:0] qc_high_s4;
+  reg         [                1:0] turn_s4;
+  reg         [                2:0] mode_s4;
 
-  wire signed [        LOW_W:0] diff_low = {1'b0, diff_s3[LOW_W-1:0]};
-  wire signed [CMA_W-LOW_W-1:0] diff_high = diff_s3[CMA_W-1:LOW_W];
-  wire signed [        COS_W:0] cos_signed = {1'b0, cos_s3};
-  wire signed [        COS_W:0] sin_signed = {1'b0, sin_s3};
+  wire signed [            LOW_W:0] diff_low = {1'b0, diff_s3[LOW_W-1:0]};
+  wire signed [    CMA_W-LOW_W-1:0] diff_high = diff_s3[CMA_W-1:LOW_W];
+  wire signed [        COS_LOW_W:0] cos_low = {1'b0, cos_s3[COS_LOW_W-1:0]};
+  wire signed [        COS_LOW_W:0] sin_low = {1'b0, sin_s3[COS_LOW_W-1:0]};
+  wire signed [  COS_W-COS_LOW_W:0] cos_high = {1'b0, cos_s3[COS_W-1:COS_LOW_W]};
+  wire signed [  COS_W-COS_LOW_W:0] sin_high = {1'b0, sin_s3[COS_W-1:COS_LOW_W]};
 
   always @(posedge clk) begin
     if (err_en_s3) begin
@@ -218,12 +238,16 @@ module imt_crx_adapt_err (
       cma_q_low_s4  <= y_q_s3 * diff_low;
       cma_i_high_s4 <= y_i_s3 * diff_high;
       cma_q_high_s4 <= y_q_s3 * diff_high;
-      ic_s4    <= delta_i_s3 * cos_signed;
-      qs_s4    <= delta_q_s3 * sin_signed;
-      is_s4    <= delta_i_s3 * sin_signed;
-      qc_s4    <= delta_q_s3 * cos_signed;
-      turn_s4  <= turn_s3;
-      mode_s4  <= mode_s3;
+      ic_low_s4     <= delta_i_s3 * cos_low;
+      qs_low_s4     <= delta_q_s3 * sin_low;
+      is_low_s4     <= delta_i_s3 * sin_low;
+      qc_low_s4     <= delta_q_s3 * cos_low;
+      ic_high_s4    <= delta_i_s3 * cos_high;
+      qs_high_s4    <= delta_q_s3 * sin_high;
+      is_high_s4    <= delta_i_s3 * sin_high;
+      qc_high_s4    <= delta_q_s3 * cos_high;
+      turn_s4       <= turn_s3;
+      mode_s4       <= mode_s3;
     end
   end
 
@@ -239,8 +263,8 @@ module imt_crx_adapt_err (
     if (err_en_s4) begin
       cma_i_s5 <= join_cma(cma_i_high_s4, cma_i_low_s4);
       cma_q_s5 <= join_cma(cma_q_high_s4, cma_q_low_s4);
-      rot_i_s5 <= {ic_s4[ROT_PROD_W-1], ic_s4} - {qs_s4[ROT_PROD_W-1], qs_s4};
-      rot_q_s5 <= {is_s4[ROT_PROD_W-1], is_s4} + {qc_s4[ROT_PROD_W-1], qc_s4};
+      rot_i_s5 <= join_rot(ic_high_s4, ic_low_s4) - join_rot(qs_high_s4, qs_low_s4);
+      rot_q_s5 <= join_rot(is_high_s4, is_low_s4) + join_rot(qc_high_s4, qc_low_s4);
       turn_s5  <= turn_s4;
       mode_s5  <= mode_s4;
     end
