@@ -200,6 +200,32 @@ channel is the top-level testbench's, not this model's, and the lock came
 late, so the point is not a like-for-like comparison with the float curve,
 and the 0.15 dB target is not assessed.
 
+Tracking
+--------
+
+The option ``--rotation`` turns the polarization about a random Stokes axis
+at a given rate. At 50 krad/s, 18 dB, a DGD of 30 ps, 100 kHz, no offset and
+a detector gain of 0 after the CMA words (24,000 words, BER over the last
+6,000), the float model gives:
+
+.. list-table:: Float model with the polarization rotating at 50 krad/s
+   :header-rows: 1
+
+   * - Case
+     - BER
+   * - No rotation, MU_DD 11
+     - 4.15e-4
+   * - 50 krad/s, MU_DD 11
+     - 3.00e-3
+   * - 50 krad/s, MU_DD 9
+     - 6.56e-4
+   * - 50 krad/s, MU_DD 7
+     - 4.39e-4
+
+A DD step exponent of 11 cannot follow the plan's 50 krad/s, and 7 follows it
+with no visible loss. The RTL tracking test has not been rerun with a
+smaller MU_DD.
+
 Check
 -----
 

@@ -70,7 +70,7 @@ class Channel:
     """DP-16QAM with pilots, pulse shaping, polarization, DGD, phase noise, offset, noise and ADC."""
 
     def __init__(self, words, esn0_db, rng, dgd_ps=0.0, linewidth=0.0, offset_hz=0.0, pol=True, pilot_lane=None,
-                 sampling=None):
+                 sampling=None, rotation=0.0):
         self.words = words
         self.rng = rng
         count = words * SYMS
@@ -109,6 +109,17 @@ class Channel:
         mixed[1] *= np.conj(delay)
         mixed = second @ mixed
         signal = np.fft.ifft(mixed, axis=1)
+
+        # Rotate the polarization about a random Stokes axis at the given rate in rad/s
+        if rotation > 0:
+            axis = rng.standard_normal(3)
+            axis /= np.linalg.norm(axis)
+            half = 0.5 * rotation * np.arange(n) / (2 * SYMBOL_RATE)
+            c, s = np.cos(half), np.sin(half)
+            first_row = (c - 1j * s * axis[0], -1j * s * (axis[1] - 1j * axis[2]))
+            second_row = (-1j * s * (axis[1] + 1j * axis[2]), c + 1j * s * axis[0])
+            signal = np.stack([first_row[0] * signal[0] + first_row[1] * signal[1],
+                               second_row[0] * signal[0] + second_row[1] * signal[1]])
 
         # Data-symbol energy sets the noise, pilots excluded. The shaped pulse peaks
         # at half the symbol and the matched filter passes half the noise power, so
@@ -417,6 +428,7 @@ def main():
     parser.add_argument("--dgd-ps", type=float, help="override the channel's DGD")
     parser.add_argument("--linewidth", type=float, help="override the channel's combined linewidth in Hz")
     parser.add_argument("--offset-hz", type=float, help="override the channel's frequency offset")
+    parser.add_argument("--rotation", type=float, help="polarization rotation of the Stokes vector in rad/s")
     parser.add_argument("--csv")
     parser.add_argument("--check", action="store_true",
                         help="check each point against theory (at most 1 dB worse, 0.3 dB better) and exit 1 on a miss")
@@ -424,7 +436,7 @@ def main():
 
     set_steps(args.mu_cma, args.mu_dd)
     channel = dict(CHANNELS[args.channel])
-    for name in ("dgd_ps", "linewidth", "offset_hz"):
+    for name in ("dgd_ps", "linewidth", "offset_hz", "rotation"):
         if getattr(args, name) is not None:
             channel[name] = getattr(args, name)
 
