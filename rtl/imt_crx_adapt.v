@@ -80,6 +80,7 @@ module imt_crx_adapt (
   localparam integer ACC_W = CRX_ACC_W;
   localparam integer COMMIT_IDX_W = 6;
   localparam integer MODE_W = 3;
+  localparam integer HALF_W = 15;
   localparam integer MODE_CMA = 0;
   localparam integer MODE_DD = 1;
   localparam integer MODE_NONE = 2;
@@ -471,11 +472,16 @@ module imt_crx_adapt (
     end
   end
 
+  // Precompute the rounding half of the step, 2^(mu - 1), for the scaling stage
+  wire [  MU_W-1:0] up_mu_u2 = up_ctl_u2[CRX_ADAPT_CTL_MU+:MU_W];
+  reg  [HALF_W-1:0] up_half_u3;
+
   always @(posedge clk) begin
     if (in_valid) begin
       up_ctl_u2 <= up_ctl_u1;
       up_ctl_u3 <= up_ctl_u2;
       up_ctl_u4 <= up_ctl_u3;
+      up_half_u3 <= (up_mu_u2 == {MU_W{1'b0}}) ? {HALF_W{1'b0}} : ({{(HALF_W - 1) {1'b0}}, 1'b1} << (up_mu_u2 - 1'b1));
     end
   end
 
@@ -507,6 +513,7 @@ module imt_crx_adapt (
           .grad_err_u1    (errors),
           .grad_samples_u1(samples),
           .grad_mu_u3     (up_ctl_u3[CRX_ADAPT_CTL_MU+:MU_W]),
+          .grad_half_u3   (up_half_u3),
           .grad_zero_u3   (up_ctl_u3[CRX_ADAPT_CTL_FREEZE]),
           .grad_scaled_u4 (grad_scaled_u4[tap*2*ACC_W+:2*ACC_W])
       );

@@ -6,6 +6,7 @@ module imt_crx_adapt_grad (
     input  wire [95:0] grad_err_u1,
     input  wire [63:0] grad_samples_u1,
     input  wire [ 3:0] grad_mu_u3,
+    input  wire [14:0] grad_half_u3,
     input  wire        grad_zero_u3,
     output reg  [47:0] grad_scaled_u4
 );
@@ -22,22 +23,21 @@ module imt_crx_adapt_grad (
   localparam integer BIAS_W = WIDE_W + 1;
   localparam integer ACC_W = CRX_ACC_W;
   localparam integer MU_W = CRX_ADAPT_MU_W;
+  localparam integer HALF_W = 15;
   localparam signed [BIAS_W-1:0] ACC_MAX = CRX_ADAPT_ACC_MAX[BIAS_W-1:0];
 
   // Scale by 2^(6 - mu) with rounding half away from zero and clamp
+  // The half of the rounding, 2^(mu - 1) or 0 for mu = 0, comes precomputed from a register.
   function automatic signed [ACC_W-1:0] scale;
     input signed [GRAD_W-1:0] grad;
     input [MU_W-1:0] mu;
+    input [HALF_W-1:0] half;
     reg signed [BIAS_W-1:0] wide;
     reg signed [BIAS_W-1:0] bias;
     reg signed [BIAS_W-1:0] shifted;
     begin
       wide = {{(BIAS_W - GRAD_W) {grad[GRAD_W-1]}}, grad} <<< CRX_ADAPT_GAIN_SHIFT;
-      if (mu == {MU_W{1'b0}}) begin
-        bias = {BIAS_W{1'b0}};
-      end else begin
-        bias = ({{(BIAS_W - 1) {1'b0}}, 1'b1} <<< (mu - 1'b1)) - {{(BIAS_W - 1) {1'b0}}, grad[GRAD_W-1]};
-      end
+      bias    = {{(BIAS_W - HALF_W) {1'b0}}, half} - {{(BIAS_W - 1) {1'b0}}, grad[GRAD_W-1] && (|half)};
       shifted = (wide + bias) >>> mu;
       if (shifted > ACC_MAX) scale = ACC_MAX[ACC_W-1:0];
       else if (shifted < -ACC_MAX) scale = -ACC_MAX[ACC_W-1:0];
@@ -129,7 +129,9 @@ module imt_crx_adapt_grad (
       if (grad_zero_u3) begin
         grad_scaled_u4 <= {2 * ACC_W{1'b0}};
       end else begin
-        grad_scaled_u4 <= {scale(grad_q_u3, grad_mu_u3), scale(grad_i_u3, grad_mu_u3)};
+        grad_scaled_u4 <= {
+          scale(grad_q_u3, grad_mu_u3, grad_half_u3), scale(grad_i_u3, grad_mu_u3, grad_half_u3)
+        };
       end
     end
   end

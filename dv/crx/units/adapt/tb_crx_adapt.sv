@@ -223,8 +223,8 @@ module tb_crx_adapt;
   function automatic void plan_intervals(int count, bit directed);
     plan = new[count];
     for (int j = 0; j < count; j++) begin
-      plan[j].mu_cma = $urandom_range(6, 15);
-      plan[j].mu_dd = $urandom_range(6, 15);
+      plan[j].mu_cma = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 5) : $urandom_range(6, 15);
+      plan[j].mu_dd = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 5) : $urandom_range(6, 15);
       plan[j].u_log2 = $urandom_range(0, 7);
       plan[j].radius = $urandom_range(0, 1) ? 13517 : $urandom_range(0, 65535);
       plan[j].freeze = ($urandom_range(0, 5) == 0);
