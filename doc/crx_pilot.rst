@@ -16,6 +16,23 @@ release. The pilots of words w+1, w+2 and w+3 are then already in the line,
 which is what lets a slip be confirmed before the words around it leave. The
 delay does not depend on any setting.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``imt_crx_pilot``
+     - Delay line, release stage, pilot reads, regions, erasures, turn,
+       swap and output register
+   * - ``imt_crx_pilot_lane``
+     - Lane power sums and the sequencer that picks the lanes, applies the
+       margin and aligns them
+   * - ``imt_crx_pilot_sync``
+     - The eight PRBS checkers of one output and its generator until sync
+   * - ``imt_crx_pilot_track``
+     - Generator, predictions, slip decisions and quadrant pair of one
+       output
+
 Constants in capitals are those of the receiver's shared constants include
 file. Equalizer outputs are called X and Y before any swap, and the released
 polarizations X and Y after it. The acquisition state S of a release is the
@@ -291,7 +308,9 @@ pair to (0, 0), and in every other release the pair holds, so after a lock
 loss the erased words are turned by the last pair of the LOCKED state. The pilot
 lane's erase bit is set if either region is erased. Then the outputs are
 swapped if the swap is set: ``pil_x`` carries equalizer output Y and
-``pil_y`` output X.
+``pil_y`` output X. Like the quadrant pair, the swap set by a sync applies
+from the next release, and a restart clears it at the end of the first
+release after its pulse.
 
 All bits of ``pil_erase`` are set if S is not LOCKED, if word w has
 ``CRX_WFLAG_LOS`` or ``CRX_WFLAG_SAT`` set or either outlier flag, or if d
@@ -401,7 +420,8 @@ quadrant per raw symbol. All expected values come from that stimulus:
 * In three scenarios the datapath reset is asserted between clock edges in
   the middle of traffic: every output is cleared before the next edge, no
   output is valid during the reset, and word 0 is sent in the first cycle
-  after it.
+  after it. Every status output is checked at its reset value during each
+  reset.
 
 .. list-table::
    :header-rows: 1
@@ -434,10 +454,17 @@ quadrant per raw symbol. All expected values come from that stimulus:
        acquisition timeout
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
+   * - random0, random1
+     - Lane, skew, order and SLIP_CONFIRM drawn from the seed, then an event
+       every 6 to 9 words: a step on X or on both outputs, a disturbed
+       pilot, a saturated word or an outlier
 
 The test passes with more than 150,000 checks and no error. It was run with
-the simulator on seeds 1 to 5, with a random start state of each unit, and
-with Verilator (``--binary --timing --assert``). The bound checkers
+the simulator on seeds 1 to 40, with a random start state of each unit on
+two seeds, and with Verilator (``--binary --timing --assert``) on two
+seeds. Verilator's line coverage of the five RTL files over seeds 1 and 2 leaves
+one line unreached: the negation of -512, which the phase search never
+gives. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic

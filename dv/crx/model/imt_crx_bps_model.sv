@@ -2,6 +2,7 @@
 
 class imt_crx_bps_model;
   localparam int DIST_OFFSET = 512;
+  localparam int OUTLIER_FLOOR = CRX_BPS_FLOOR;
 
   int  rot_c[CRX_BPS_PHASES];
   int  rot_s[CRX_BPS_PHASES];
@@ -11,11 +12,9 @@ class imt_crx_bps_model;
 
   // Held word and the word sums of the last three words
   crx_sym_word_t held;
-  int  held_index;
   int  sums_prev[2][CRX_BPS_PHASES];
   int  sums_held[2][CRX_BPS_PHASES];
   int  sums_new[2][CRX_BPS_PHASES];
-  int  words_in;
 
   // Unwrap and running mean per polarization
   int  unwrapped[2];
@@ -48,8 +47,6 @@ class imt_crx_bps_model;
         sums_prev[p][b] = 0;
         sums_held[p][b] = 0;
       end
-    words_in = 0;
-    held_index = -1;
     for (int p = 0; p < 2; p++) begin
       unwrapped[p] = 0;
       mean[p] = 0;
@@ -76,8 +73,7 @@ class imt_crx_bps_model;
       for (int b = 0; b < CRX_BPS_PHASES; b++) begin
         x_i = r_i * rot_c[b] + r_q * rot_s[b];
         x_q = r_q * rot_c[b] - r_i * rot_s[b];
-        m = dist2[((x_i + 32 - (x_i < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET]
-          + dist2[((x_q + 32 - (x_q < 0 ? 1 : 0)) >>> 6) + DIST_OFFSET];
+        m = dist2[((x_i + 32) >>> 6) + DIST_OFFSET] + dist2[((x_q + 32) >>> 6) + DIST_OFFSET];
         sums[b] += m > 511 ? 511 : m;
       end
     end
@@ -91,6 +87,7 @@ class imt_crx_bps_model;
     int total;
     int step;
     int clipped;
+    longint bound;
     best = 0;
     best_sum = sums_prev[p][0] + sums_held[p][0] + sums_new[p][0];
     for (int b = 1; b < CRX_BPS_PHASES; b++) begin
@@ -114,8 +111,9 @@ class imt_crx_bps_model;
       mean_prev[p] = mean[p];
       mean[p] = mean[p] - (mean[p] >> 4) + metric;
     end else begin
-      outlier = longint'(512) * metric > longint'(limit) * mean_prev[p];
-      clipped = outlier ? int'((longint'(limit) * mean_prev[p]) >> 9) : metric;
+      bound = longint'(limit) * mean_prev[p] + 512 * OUTLIER_FLOOR;
+      outlier = longint'(512) * metric > bound;
+      clipped = outlier ? int'(bound >> 9) : metric;
       mean_prev[p] = mean[p];
       mean[p] = mean[p] - (mean[p] >> 4) + clipped;
     end

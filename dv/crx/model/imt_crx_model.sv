@@ -1,7 +1,7 @@
 // Receiver model
 
 class imt_crx_model;
-  localparam int OUT_RING = 64;
+  localparam int OUT_RING = 256;
   localparam int RING = 8;
 
   imt_crx_in_model    in_unit;
@@ -32,6 +32,17 @@ class imt_crx_model;
   int                 out_count;
 
   int                 words_pushed;
+  bit                 output_counting;
+
+  // Counter increments and newly set interrupt bits of each push, kept so that a datapath
+  // reset can take back the effects the hardware never reached; index word mod EFFECT_RING
+  localparam int EFFECT_RING = 64;
+  int                 in_count_delta[EFFECT_RING][2];
+  bit [4:0]           in_irq_new[EFFECT_RING];
+  bit [4:0]           in_irq_set[EFFECT_RING];
+  int                 rel_count_delta[EFFECT_RING][3];
+  bit [4:0]           rel_irq_new[EFFECT_RING];
+  bit [4:0]           rel_irq_set[EFFECT_RING];
 
   function new();
     in_unit = new();
@@ -43,6 +54,7 @@ class imt_crx_model;
     adapt_unit = new();
     demap_unit = new();
     regs_unit = new();
+    output_counting = 1;
     reset_registers();
     reset_datapath();
   endfunction
@@ -64,10 +76,15 @@ class imt_crx_model;
     words_pushed = 0;
   endfunction
 
+  // Output words popped while the register domain is in reset are not counted
+  function void count_outputs(bit enable);
+    output_counting = enable;
+  endfunction
+
   // presetn pulse
   function void reset_registers();
     regs_unit.reset();
-    if (words_pushed == 0) regs_unit.follow_pending();
+    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
   endfunction
 
   // APB write between the words already pushed and the next one
@@ -146,6 +163,12 @@ class imt_crx_model;
     llr = out_llr[out_head];
     erase = out_erase[out_head];
     word = out_index[out_head];
+
+    // Output words count when they leave the port, so words dropped by a datapath reset never count
+    if (output_counting) begin
+      regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
+      if (erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
+    end
     out_head = (out_head + 1) % OUT_RING;
     out_count--;
   endfunction
@@ -164,12 +187,7 @@ class imt_crx_model;
 
     // Input unit and equalizer
     in_unit.process(x, y, regs_unit.committed, ext_word);
-    regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, ext_word.sat_count);
-    if (ext_word.flags[CRX_WFLAG_LOS]) begin
-      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOS] = 1;
-    end
-    if (ext_word.flags[CRX_WFLAG_SAT]) regs_unit.irq_status[imt_crx_regs_model::IRQ_SAT] = 1;
+    input_events(n);
     adapt_unit.store_samples(n, ext_word);
     slot = n & (RING - 1);
     fir_unit.process(ext_word, fir_ring[slot]);
@@ -193,6 +211,84 @@ class imt_crx_model;
     words_pushed++;
   endfunction
 
+  // Counters and interrupt bits of the input unit's word flags
+  function void input_events(int n);
+    int slot;
+    bit [4:0] before_irq;
+    slot = n % EFFECT_RING;
+    before_irq = regs_unit.irq_status;
+    in_count_delta[slot][0] = ext_word.sat_count;
+    in_count_delta[slot][1] = ext_word.flags[CRX_WFLAG_LOS] ? 1 : 0;
+    regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, in_count_delta[slot][0]);
+    regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, in_count_delta[slot][1]);
+    in_irq_set[slot] = 0;
+    in_irq_set[slot][imt_crx_regs_model::IRQ_LOS] = ext_word.flags[CRX_WFLAG_LOS];
+    in_irq_set[slot][imt_crx_regs_model::IRQ_SAT] = ext_word.flags[CRX_WFLAG_SAT];
+    regs_unit.irq_status |= in_irq_set[slot];
+    in_irq_new[slot] = regs_unit.irq_status & ~before_irq;
+    rel_count_delta[slot] = '{0, 0, 0};
+    rel_irq_new[slot] = 0;
+    rel_irq_set[slot] = 0;
+  endfunction
+
+  // Counters and interrupt bits of the pilot unit's and acquisition's events, kept with the push
+  function void release_events();
+    int slot;
+    bit [4:0] before_irq;
+    slot = words_pushed % EFFECT_RING;
+    before_irq = regs_unit.irq_status;
+    rel_count_delta[slot][0] = pilot_unit.ev_slip ? 1 : 0;
+    rel_count_delta[slot][1] = pilot_unit.ev_disagree ? 1 : 0;
+    rel_count_delta[slot][2] = acq_unit.lock_loss ? 1 : 0;
+    regs_unit.count(imt_crx_regs_model::CNT_SLIPS, rel_count_delta[slot][0]);
+    regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, rel_count_delta[slot][1]);
+    regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, rel_count_delta[slot][2]);
+    rel_irq_set[slot] = 0;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_SLIP] = pilot_unit.ev_slip;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_LOCK_GAIN] = acq_unit.lock_gain;
+    rel_irq_set[slot][imt_crx_regs_model::IRQ_LOCK_LOSS] = acq_unit.lock_loss;
+    regs_unit.irq_status |= rel_irq_set[slot];
+    rel_irq_new[slot] = regs_unit.irq_status & ~before_irq;
+  endfunction
+
+  // Before reset_datapath: the last input_words pushed words never reached the input unit's
+  // output, and the releases of the last releases pushes never happened
+  function void cancel_in_flight(int input_words, int releases);
+    int slot;
+    for (int k = 1; k <= releases && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, -rel_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, -rel_count_delta[slot][1]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, -rel_count_delta[slot][2]);
+      regs_unit.irq_status &= ~rel_irq_new[slot];
+    end
+    for (int k = 1; k <= input_words && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, -in_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, -in_count_delta[slot][1]);
+      regs_unit.irq_status &= ~in_irq_new[slot];
+    end
+  endfunction
+
+  // After reset_registers: the last input_words pushed words reach the input unit's output,
+  // and the releases of the last releases pushes happen, after the register reset has ended
+  function void replay_in_flight(int input_words, int releases);
+    int slot;
+    for (int k = 1; k <= releases && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, rel_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, rel_count_delta[slot][1]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, rel_count_delta[slot][2]);
+      regs_unit.irq_status |= rel_irq_set[slot];
+    end
+    for (int k = 1; k <= input_words && k <= words_pushed && k <= EFFECT_RING; k++) begin
+      slot = (words_pushed - k) % EFFECT_RING;
+      regs_unit.count(imt_crx_regs_model::CNT_SAT_SAMPLES, in_count_delta[slot][0]);
+      regs_unit.count(imt_crx_regs_model::CNT_LOS_WORDS, in_count_delta[slot][1]);
+      regs_unit.irq_status |= in_irq_set[slot];
+    end
+  endfunction
+
   // Release of word w by the pilot unit and everything that hangs on it
   function void release_word(int w);
     int slot;
@@ -213,17 +309,7 @@ class imt_crx_model;
     if (acq_unit.freq_reload) nco_unit.reload(w);
     if (acq_unit.restart) pilot_unit.request_restart();
 
-    // Events
-    if (pilot_unit.ev_slip) begin
-      regs_unit.count(imt_crx_regs_model::CNT_SLIPS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_SLIP] = 1;
-    end
-    if (pilot_unit.ev_disagree) regs_unit.count(imt_crx_regs_model::CNT_DISAGREE, 1);
-    if (acq_unit.lock_gain) regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_GAIN] = 1;
-    if (acq_unit.lock_loss) begin
-      regs_unit.count(imt_crx_regs_model::CNT_LOCK_LOSS, 1);
-      regs_unit.irq_status[imt_crx_regs_model::IRQ_LOCK_LOSS] = 1;
-    end
+    release_events();
 
     // Demapper and output
     demap_unit.process(pilot_unit.rel_word, pilot_unit.rel_lane, pilot_unit.rel_erase, regs_unit.committed);
@@ -233,7 +319,5 @@ class imt_crx_model;
     out_erase[index] = demap_unit.erase;
     out_index[index] = w;
     out_count++;
-    regs_unit.count(imt_crx_regs_model::CNT_WORDS_OUT, 1);
-    if (demap_unit.erase != 0) regs_unit.count(imt_crx_regs_model::CNT_ERASED_WORDS, 1);
   endfunction
 endclass

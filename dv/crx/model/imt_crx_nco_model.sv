@@ -6,7 +6,6 @@ class imt_crx_nco_model;
   // Oscillator
   int  freq;
   int  base;
-  bit  started;
 
   // Settings taken at the last two multiples of 64
   int  freq_init;
@@ -40,7 +39,6 @@ class imt_crx_nco_model;
   function void reset();
     freq = 0;
     base = 0;
-    started = 0;
     freq_init = 0;
     for (int n = 0; n < 3; n++) begin
       gain_now[n] = 0;
@@ -147,7 +145,7 @@ class imt_crx_nco_model;
 
   // Derotate one equalizer word and feed the detector
   function void process(const ref crx_sym_word_t in_word, input int w, const ref crx_cfg_t cfg, ref crx_sym_word_t out,
-                        ref int grad_phase[CRX_GRAD_LANES]);
+                        output int grad_phase[CRX_GRAD_LANES]);
     int phase;
     int index;
     if (w == 0) begin
@@ -157,7 +155,6 @@ class imt_crx_nco_model;
       freq_init = crx_sat(cfg.freq_init, CRX_NCO_LIMIT);
       freq = freq_init;
       base = 0;
-      started = 1;
     end else if ((w & 63) == 0) boundary(w, cfg);
 
     for (int j = 0; j < CRX_SYMS; j++) begin
@@ -191,11 +188,23 @@ class imt_crx_nco_model;
       b_i = crx_rnd_int(sym_q[2*i], 3);
       d_r = a_r * b_r + a_i * b_i;
       d_i = a_i * b_r - a_r * b_i;
+
+      // Leave out pairs with a symbol on the middle ring
+      if (middle_ring(a_r, a_i) || middle_ring(b_r, b_i)) begin
+        d_r = 0;
+        d_i = 0;
+      end
       e_r = crx_sat_long(crx_rnd(d_r * d_r - d_i * d_i, 6), 32767);
       e_i = crx_sat_long(crx_rnd(2 * d_r * d_i, 6), 32767);
       det_r[index] += crx_rnd(e_r * e_r - e_i * e_i, 10);
       det_i[index] += crx_rnd(2 * e_r * e_i, 10);
     end
+  endfunction
+
+  static function bit middle_ring(int value_r, int value_i);
+    int power;
+    power = value_r * value_r + value_i * value_i;
+    return power > 96 && power < 224;
   endfunction
 
   // Slope of a released word; locked is acq_locked in its release cycle
