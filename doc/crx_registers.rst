@@ -117,7 +117,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x028
      - ADAPT
      - RW
-     - 3..0 MU_CMA (8) and 7..4 MU_DD (11), step exponents of the CMA and
+     - 3..0 MU_CMA (8) and 7..4 MU_DD (7), step exponents of the CMA and
        decision-directed updates (a larger value is a smaller step), 10..8
        U_LOG2 (3), 31..16 CMA_RADIUS (13517, which is 13.2 L^2). A U_LOG2
        written above 4 is stored as 4

@@ -164,7 +164,7 @@
 #define CRX_PILOT_RESET           0x00004220u
 #define CRX_ACQ_WORDS_RESET       0x04001000u
 #define CRX_ACQ_TIMEOUT_RESET     0x00004000u
-#define CRX_ADAPT_RESET           0x34CD03B8u
+#define CRX_ADAPT_RESET           0x34CD0378u
 #define CRX_DEMAP_RESET           0x00000010u
 #define CRX_TAP_INDEX_RESET       0x00000000u
 #define CRX_IRQ_MASK_RESET        0x00000000u

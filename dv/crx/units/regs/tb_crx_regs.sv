@@ -69,7 +69,7 @@ module tb_crx_regs;
       W_PILOT: return {16'd0, 4'd4, 2'd0, 2'd2, 8'd32};
       W_ACQ_WORDS: return {16'd1024, 16'd4096};
       W_ACQ_TIMEOUT: return 32'd16384;
-      W_ADAPT: return {16'd13517, 5'd0, 3'd3, 4'd11, 4'd8};
+      W_ADAPT: return {16'd13517, 5'd0, 3'd3, 4'd7, 4'd8};
       W_DEMAP: return 32'd16;
       W_TAP_STAGE + 4, W_TAP_STAGE + 31: return 32'd1024;
       default: return 32'd0;
@@ -623,7 +623,7 @@ module tb_crx_regs;
     read(12'h01C, rdata);
     if (rdata != 32'h0000_4220) fail($sformatf("PILOT reset value %h", rdata));
     read(12'h028, rdata);
-    if (rdata != 32'h34CD_03B8) fail($sformatf("ADAPT reset value %h", rdata));
+    if (rdata != 32'h34CD_0378) fail($sformatf("ADAPT reset value %h", rdata));
     idle();
   endtask
 
