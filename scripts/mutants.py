@@ -10,6 +10,9 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+from run_tests import Processors  # noqa: E402
+
 EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
 # Unit name, its RTL files (by prefix) and the unit test that must catch its mutants
@@ -32,6 +35,9 @@ UNITS = {
     "crx_demap": ("rtl/imt_crx_demap", "crx_demap"),
     "crx_regs":  ("rtl/imt_crx_regs", "crx_regs"),
 }
+
+# Unit tests from the longest, so that the short ones fill in around them
+SLOW_TESTS = ["framer", "siso", "iter_ctl", "cond"]
 
 # Fixed operator list: pattern, replacement
 OPERATORS = [
@@ -120,29 +126,55 @@ def draw(args):
             for item in shuf(lines, want, args.seed + next_id):
                 path, number = item.rsplit(":", 1)
                 with open(os.path.join(ROOT, path)) as handle:
-                    text = handle.readlines()[int(number) - 1].rstrip("\n")
+                    lines = handle.readlines()
+                text = lines[int(number) - 1].rstrip("\n")
                 new = mutate(text)
                 if new is None:
                     continue
                 rows.append({"id": f"{args.id_prefix}{next_id:02d}", "unit": unit, "kind": kind,
                              "file": path, "line": number, "old": text.strip(),
-                             "new": new.strip(), "test": UNITS[unit][1]})
+                             "new": new.strip(), "test": UNITS[unit][1],
+                             "anchor": anchor_of(lines, int(number), text.strip())})
                 next_id += 1
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "unit", "kind", "file", "line",
-                                                    "old", "new", "test"], delimiter="\t")
+                                                    "old", "new", "test", "anchor"], delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)
     print(f"table holds {len(rows)} mutants")
 
 
 def old_text_places(root, row):
-    """Line numbers of the file that hold the row's old text."""
+    """Line numbers of the file that hold the row's old text.
+
+    A row whose old text stands on several lines carries an anchor, the text of a line
+    above it that stands once in the file, and its line is the first copy below that.
+    """
     path = os.path.join(root, row["file"])
     if not os.path.exists(path):
         return []
     with open(path) as handle:
-        return [i + 1 for i, text in enumerate(handle) if text.strip() == row["old"]]
+        lines = [text.strip() for text in handle]
+    places = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+    anchor = row.get("anchor") or ""
+    if not anchor:
+        return places
+    anchors = [i + 1 for i, text in enumerate(lines) if text == anchor]
+    if len(anchors) != 1:
+        return []
+    below = [place for place in places if place > anchors[0]]
+    return below[:1]
+
+
+def anchor_of(lines, number, old):
+    """Text of the nearest line above that stands once in the file, for a repeated old text."""
+    texts = [text.strip() for text in lines]
+    if texts.count(old) < 2:
+        return ""
+    for index in range(number - 2, -1, -1):
+        if texts[index] and texts.count(texts[index]) == 1:
+            return texts[index]
+    return ""
 
 
 def patch_line(root, row):
@@ -153,14 +185,12 @@ def patch_line(root, row):
     with open(path) as handle:
         lines = handle.readlines()
     # Follow the line if edits above it moved it, but never guess among several copies of its text
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        places = old_text_places(root, row)
-        if not places:
-            return "LINE_GONE"
-        if len(places) > 1:
-            return "LINE_AMBIGUOUS"
-        number = places[0]
+    places = old_text_places(root, row)
+    if not places:
+        return "LINE_GONE"
+    if len(places) > 1:
+        return "LINE_AMBIGUOUS"
+    number = places[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -177,13 +207,17 @@ def apply_copy(row, work):
     return patch_line(work, row)
 
 
-def run_row(row, runner, build):
+def run_row(row, runner, build, processors):
     work = os.path.join(build, "mutants", row["id"])
     applied = apply_copy(row, work)
     if isinstance(applied, str):
         return row, applied, None
-    proc = subprocess.run([os.path.join(ROOT, runner), work, row["test"]],
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    cpu = processors.take()
+    try:
+        proc = subprocess.run(processors.pinned(cpu, [os.path.join(ROOT, runner), work, row["test"]]),
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    finally:
+        processors.give(cpu)
     verdict = proc.stdout.strip().splitlines()[-1] if proc.stdout.strip() else "NO_RESULT"
     return row, verdict.split()[0], applied
 
@@ -227,36 +261,42 @@ def run(args):
     if bugs:
         print(f"mutants: {len(bugs)} deliberate test bugs from {', '.join(args.bugs)}")
     counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "undecided", "other"), 0)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), rows):
-            note = ""
-            if applied is not None and str(applied) != row["line"]:
-                print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
-            if verdict == "KILLED":
-                counts["killed"] += 1
-            elif verdict == "SURVIVED" and row["id"] in equivalent:
-                verdict, note = "EQUIVALENT", equivalent[row["id"]]
-                counts["equivalent"] += 1
-            elif verdict == "SURVIVED" and row["id"] in waived:
-                verdict, note = "WAIVED", waived[row["id"]]
-                counts["waived"] += 1
-            elif verdict == "SURVIVED":
-                counts["survived"] += 1
-            elif verdict in ("NOT_BUILT", "LINE_GONE"):
-                counts["other"] += 1
-            else:
-                # A wall-clock time-out or a run without a verdict decides nothing
-                counts["undecided"] += 1
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
-                  flush=True)
+
+    # Run the table and the test bugs in one pool, the units with the longest tests first
+    processors = Processors(args.jobs)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    order = sorted(rows + bugs, key=lambda r: SLOW_TESTS.index(r["test"]) if r["test"] in SLOW_TESTS
+                   else len(SLOW_TESTS))
+    futures = {id(r): pool.submit(run_row, r, args.runner, build, processors) for r in order}
+    for row, verdict, applied in (futures[id(r)].result() for r in rows):
+        note = ""
+        if applied is not None and str(applied) != row["line"]:
+            print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
+        if verdict == "KILLED":
+            counts["killed"] += 1
+        elif verdict == "SURVIVED" and row["id"] in equivalent:
+            verdict, note = "EQUIVALENT", equivalent[row["id"]]
+            counts["equivalent"] += 1
+        elif verdict == "SURVIVED" and row["id"] in waived:
+            verdict, note = "WAIVED", waived[row["id"]]
+            counts["waived"] += 1
+        elif verdict == "SURVIVED":
+            counts["survived"] += 1
+        elif verdict in ("NOT_BUILT", "LINE_GONE"):
+            counts["other"] += 1
+        else:
+            # A wall-clock time-out or a run without a verdict decides nothing
+            counts["undecided"] += 1
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} {note}".rstrip(),
+              flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['undecided']} undecided, {counts['other']} gone or not built")
 
     # A test bug must be caught by its test: no proof or waiver stands in for that
     missed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, applied in pool.map(lambda r: run_row(r, args.runner, build), bugs):
+    with pool:
+        for row, verdict, applied in (futures[id(r)].result() for r in bugs):
             if applied is not None and str(applied) != row["line"]:
                 print(f"{row['id']} stale line {row['line']}, old text applied at line {applied}")
             caught = verdict == "KILLED"
@@ -347,13 +387,18 @@ def check_lines(args):
             where = ", ".join(str(place) for place in places)
 
             # Report a text that is gone or not unique, because its line number cannot be refreshed
+            if not places and row.get("anchor"):
+                print(f"{row['id']} GONE anchor not once in {row['file']} or no old text below it")
+                gone += 1
+                continue
             if not places:
                 print(f"{row['id']} GONE old text not in {row['file']}")
                 gone += 1
                 continue
             if len(places) > 1:
                 state = "at the table's line" if int(row["line"]) in places else "not at the table's line"
-                print(f"{row['id']} AMBIGUOUS old text on lines {where} of {row['file']}, {state} {row['line']}")
+                print(f"{row['id']} AMBIGUOUS old text on lines {where} of {row['file']}, {state} {row['line']}, "
+                      "and no anchor")
                 ambiguous += 1
                 continue
             if str(places[0]) == row["line"]:
@@ -392,7 +437,7 @@ def main():
     r.add_argument("--units-file", default=os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     r.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
     r.add_argument("--equivalent", default=EQUIVALENT)
-    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    r.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     r.add_argument("--ci", action="store_true")
     r.add_argument("--bugs", action="append",
                    help="table of deliberate test bugs, each run against its test; may repeat")
@@ -400,7 +445,7 @@ def main():
     e.add_argument("--table", required=True)
     e.add_argument("--equivalent", default=EQUIVALENT)
     e.add_argument("--ids", help="comma-separated ids, all listed ones if omitted")
-    e.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    e.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     c = sub.add_parser("check-lines", help="fail on a row whose line does not hold its old text")
     c.add_argument("--table", action="append", required=True, help="table to check; may repeat")
     c.add_argument("--update", action="store_true",

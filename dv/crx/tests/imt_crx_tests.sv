@@ -134,7 +134,7 @@ class imt_crx_test_slip extends imt_crx_test;
       $fatal(1, "channel settings did not randomize");
     span = 800;
     twin_gap_percent = 0;
-    required_slips = 1;
+    required_slips = 2;
   endfunction
 
   virtual function void place();
@@ -154,6 +154,16 @@ class imt_crx_test_slip extends imt_crx_test;
     env.twin_drv.pause_after[slip_word+1] = 40;
     $display("%s: forced slip of %0d mdeg at word %0d, the gapped receiver pauses 40 cycles after it", name,
              ev.angle_mdeg, slip_word);
+
+    // A quarter-turn channel step inside a later word, with the same pause after it
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = slip_word + 200;
+    ev.sample = $urandom_range(0, 41);
+    ev.angle_mdeg = 90000;
+    env.add_event(ev);
+    env.twin_drv.pause_after[ev.word+1] = 40;
+    $display("%s: %s, the gapped receiver pauses 40 cycles after it", name, ev.describe());
   endfunction
 endclass
 
@@ -262,6 +272,7 @@ class imt_crx_test_random extends imt_crx_test;
     gap_percent = scenario.gap_percent;
     gap_max = scenario.gap_max;
     expect_lock = 0;
+    expect_hold = 0;
     scenario.describe();
   endfunction
 
@@ -288,6 +299,7 @@ class imt_crx_test_resets extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1800;
+    expect_hold = 0;
     require_check("presetn_first_cycle_access");
     require_check("crx_rst_n_first_cycle_word");
   endfunction
@@ -442,6 +454,7 @@ class imt_crx_test_sample_slip extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
+    expect_hold = 0;
     require_check("lock_lost");
   endfunction
 
@@ -487,6 +500,7 @@ class imt_crx_test_cross extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1400;
+    expect_hold = 0;
   endfunction
 
   virtual function void after_lock(int next_word);
@@ -571,6 +585,7 @@ class imt_crx_test_acquire extends imt_crx_test;
           freq_khz inside {[-500000 : 500000]};
         })
       $fatal(1, "channel settings did not randomize");
+    void'($value$plusargs("phase_msym=%d", chan.phase_msym));
     cma_words = CRX_CMA_WORDS_DEFAULT;
     acquire_limit = 40000;
     span = 2000;
@@ -627,7 +642,7 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
       ber_test = new(name, vif, twin_vif);
       return ber_test;
     end
-    "static": begin
+    "static", "static_loop": begin
       static_test = new(name, vif, twin_vif);
       return static_test;
     end
