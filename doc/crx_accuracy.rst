@@ -191,14 +191,31 @@ and 6 diverged, so the model uses 8.
 The reference channel's points were run as one process each with the options
 of the target.
 
-The fixed-point curve of the receiver itself has not been measured. One
-point exists: the top-level test ``crx_top_acquire`` (seed 1, 40,000 words,
-Es/N0 16 dB, random polarization, DGD 30 ps, 200 kHz, an offset of 230 MHz)
-locked at about word 38,500 with the reset steps (MU_CMA 10) and measured a
-pre-FEC BER of unerased bits after lock of 3.27e-3 over 221,888 bits. Its
-channel is the top-level testbench's, not this model's, and the lock came
-late, so the point is not a like-for-like comparison with the float curve,
-and the 0.15 dB target is not assessed.
+The fixed-point curve of the receiver itself has not been measured, because
+the top-level tests do not yet take the Es/N0 from the command line. Two
+points exist from the top-level tests, each on its own channel:
+
+.. list-table:: Pre-FEC BER of unerased bits after lock, fixed-point receiver
+   :header-rows: 1
+
+   * - Test, seed 1
+     - Channel
+     - BER
+     - Theory at that Es/N0
+   * - ``crx_top_acquire`` (40,000-word version)
+     - 16 dB, random polarization, DGD 30 ps, 200 kHz, 230 MHz, locked at
+       about word 38,500 with MU_CMA 10
+     - 3.27e-3 over 221,888 bits
+     - 1.79e-3
+   * - ``crx_top_static`` (current)
+     - 20 dB, random polarization, no DGD, linewidth or offset
+     - 3.74e-5 over 133,600 bits (5 errors)
+     - 2.9e-6
+
+The first point lies about 0.7 dB from theory, which is better than the
+float model on its own reference channel at 16 dB (7.20e-3), so the two
+channel generators or realizations differ more than the 0.15 dB target can
+show. The second rests on 5 errors. The 0.15 dB comparison is not assessed.
 
 Tracking
 --------
