@@ -122,6 +122,10 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 15.51
      - 1.61
      - 0.5 dB, missed
+   * - Float model, reference channel, slope alone after lock
+     - 14.45
+     - 0.55
+     - 0.5 dB, missed by 0.05 dB
    * - Fixed-point receiver (RTL)
      - not measured (one point, below)
      - not measured
@@ -181,8 +185,12 @@ against 1.41e-2), so the jitter of the frequency loop, with the detector gain
 of 1/32 and the slope gain of 0.16 of this model, costs most of the penalty
 on the reference channel. Lowering the detector gain once
 the slope term runs (1/256, or 0) gives the same BER as the held frequency,
-so a lower detector gain after lock removes this loss in the model. It has
-not been tried in the RTL, where it is a change of the frequency unit. The
+so a lower detector gain after lock removes this loss in the model. With
+the slope alone after lock the float model gives 2.39e-2, 1.35e-2, 6.99e-3,
+3.29e-3 and 1.38e-3 at 13 to 17 dB on the reference channel (option
+``--locked-freq-gain 0``), 14.45 dB at a BER of 1e-2. The frequency unit has
+since changed to steer by the slope alone in lock; the RTL has not been
+measured with it. The
 rest, about 0.3 dB against the AWGN channel with the frequency held, comes
 with the polarization mixing, DGD and phase noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
