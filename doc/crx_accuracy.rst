@@ -5,8 +5,9 @@ The receiver's accuracy is measured against a floating-point model of the
 same algorithms, ``dv/py/crx_float_model.py``, which has its own channel
 generator. You run it with ``make crx-accuracy`` (outside CI, about ten
 minutes), and a short check of it against theory runs as ``make crx-pycheck``
-(about 20 seconds). Both targets are in ``dv/py/crx_accuracy.mk``, which the
-Makefile includes.
+(about 20 seconds). Both targets are defined in ``dv/py/crx_accuracy.mk``. The
+figures below were measured by running their commands directly, before the
+Makefile included that file.
 
 Float model
 -----------
