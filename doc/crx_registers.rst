@@ -93,7 +93,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x014
      - FREQ_LOOP
      - RW
-     - 3..0 FREQ_GAIN, right shift of the detector term (5), 7..4
+     - 3..0 FREQ_GAIN, right shift of the detector term (3), 7..4
        SLOPE_GAIN, right shift of the slope term (4), 31..16 FD_THRESH,
        detector magnitude below which the loop holds (64)
    * - 0x018
@@ -109,7 +109,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x020
      - ACQ_WORDS
      - RW
-     - 15..0 CMA_WORDS (4096), 31..16 SYNC_TIMEOUT (1024)
+     - 15..0 CMA_WORDS (8192), 31..16 SYNC_TIMEOUT (1024)
    * - 0x024
      - ACQ_TIMEOUT
      - RW

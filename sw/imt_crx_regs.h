@@ -159,10 +159,10 @@
 #define CRX_CTRL_RESET            0x00000000u
 #define CRX_INPUT_RESET           0x00040140u
 #define CRX_FREQ_INIT_RESET       0x00000000u
-#define CRX_FREQ_LOOP_RESET       0x00400045u
+#define CRX_FREQ_LOOP_RESET       0x00400043u
 #define CRX_PHASE_RESET           0x00000060u
 #define CRX_PILOT_RESET           0x00004220u
-#define CRX_ACQ_WORDS_RESET       0x04001000u
+#define CRX_ACQ_WORDS_RESET       0x04002000u
 #define CRX_ACQ_TIMEOUT_RESET     0x00004000u
 #define CRX_ADAPT_RESET           0x34CD0378u
 #define CRX_DEMAP_RESET           0x00000010u

@@ -64,10 +64,10 @@ module tb_crx_regs;
   function automatic bit [31:0] reset_value(bit [9:0] word);
     case (word)
       W_INPUT: return {9'd0, 7'd4, 16'd320};
-      W_FREQ_LOOP: return {16'd64, 8'd0, 4'd4, 4'd5};
+      W_FREQ_LOOP: return {16'd64, 8'd0, 4'd4, 4'd3};
       W_PHASE: return 32'd96;
       W_PILOT: return {16'd0, 4'd4, 2'd0, 2'd2, 8'd32};
-      W_ACQ_WORDS: return {16'd1024, 16'd4096};
+      W_ACQ_WORDS: return {16'd1024, 16'd8192};
       W_ACQ_TIMEOUT: return 32'd16384;
       W_ADAPT: return {16'd13517, 5'd0, 3'd3, 4'd7, 4'd8};
       W_DEMAP: return 32'd16;
