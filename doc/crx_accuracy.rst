@@ -5,8 +5,9 @@ The receiver's accuracy is measured against a floating-point model of the
 same algorithms, ``dv/py/crx_float_model.py``, which has its own channel
 generator. You run it with ``make crx-accuracy`` (outside CI, about ten
 minutes), and a short check of it against theory runs as ``make crx-pycheck``
-(about 20 seconds). Both targets are in ``dv/py/crx_accuracy.mk``, which the
-Makefile includes.
+(about 20 seconds). Both targets are defined in ``dv/py/crx_accuracy.mk``. The
+figures below were measured by running their commands directly, before the
+Makefile included that file.
 
 Float model
 -----------
@@ -122,6 +123,10 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 15.51
      - 1.61
      - 0.5 dB, missed
+   * - Float model, reference channel, slope alone after lock
+     - 14.45
+     - 0.55
+     - 0.5 dB, missed by 0.05 dB
    * - Fixed-point receiver (RTL)
      - not measured (one point, below)
      - not measured
@@ -181,8 +186,12 @@ against 1.41e-2), so the jitter of the frequency loop, with the detector gain
 of 1/32 and the slope gain of 0.16 of this model, costs most of the penalty
 on the reference channel. Lowering the detector gain once
 the slope term runs (1/256, or 0) gives the same BER as the held frequency,
-so a lower detector gain after lock removes this loss in the model. It has
-not been tried in the RTL, where it is a change of the frequency unit. The
+so a lower detector gain after lock removes this loss in the model. With
+the slope alone after lock the float model gives 2.39e-2, 1.35e-2, 6.99e-3,
+3.29e-3 and 1.38e-3 at 13 to 17 dB on the reference channel (option
+``--locked-freq-gain 0``), 14.45 dB at a BER of 1e-2. The frequency unit has
+since changed to steer by the slope alone in lock; the RTL has not been
+measured with it. The
 rest, about 0.3 dB against the AWGN channel with the frequency held, comes
 with the polarization mixing, DGD and phase noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
@@ -191,14 +200,31 @@ and 6 diverged, so the model uses 8.
 The reference channel's points were run as one process each with the options
 of the target.
 
-The fixed-point curve of the receiver itself has not been measured. One
-point exists: the top-level test ``crx_top_acquire`` (seed 1, 40,000 words,
-Es/N0 16 dB, random polarization, DGD 30 ps, 200 kHz, an offset of 230 MHz)
-locked at about word 38,500 with the reset steps (MU_CMA 10) and measured a
-pre-FEC BER of unerased bits after lock of 3.27e-3 over 221,888 bits. Its
-channel is the top-level testbench's, not this model's, and the lock came
-late, so the point is not a like-for-like comparison with the float curve,
-and the 0.15 dB target is not assessed.
+The fixed-point curve of the receiver itself has not been measured, because
+the top-level tests do not yet take the Es/N0 from the command line. Two
+points exist from the top-level tests, each on its own channel:
+
+.. list-table:: Pre-FEC BER of unerased bits after lock, fixed-point receiver
+   :header-rows: 1
+
+   * - Test, seed 1
+     - Channel
+     - BER
+     - Theory at that Es/N0
+   * - ``crx_top_acquire`` (40,000-word version)
+     - 16 dB, random polarization, DGD 30 ps, 200 kHz, 230 MHz, locked at
+       about word 38,500 with MU_CMA 10
+     - 3.27e-3 over 221,888 bits
+     - 1.79e-3
+   * - ``crx_top_static`` (current)
+     - 20 dB, random polarization, no DGD, linewidth or offset
+     - 3.74e-5 over 133,600 bits (5 errors)
+     - 2.9e-6
+
+The first point lies about 0.7 dB from theory, which is better than the
+float model on its own reference channel at 16 dB (7.20e-3), so the two
+channel generators or realizations differ more than the 0.15 dB target can
+show. The second rests on 5 errors. The 0.15 dB comparison is not assessed.
 
 Tracking
 --------
