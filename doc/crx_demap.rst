@@ -11,8 +11,8 @@ erase flag that covers one of its lanes. The output means exactly what
 bits 5i+4..5i, and a positive LLR favours bit 0, so the FEC's hard decision
 (1 for a negative LLR) is the demapper's nearest-level decision.
 
-The unit has a constant latency of CRX_DEM_LAT (5) cycles: a word on
-``pil_valid`` in cycle t leaves on ``crx_out_valid`` in cycle t + 5. It never
+The unit has a constant latency of CRX_DEM_LAT (6) cycles: a word on
+``pil_valid`` in cycle t leaves on ``crx_out_valid`` in cycle t + 6. It never
 holds a word. Constants in capitals are those of
 ``rtl/include/imt_crx_params.vh`` and ``rtl/include/imt_crx_demap.vh``, and
 L = CRX_LVL = 32.

@@ -139,8 +139,8 @@ Latency and throughput
 
 Every accepted input word yields exactly one output word, in order. Output
 word w is the data of input word w. It is presented on ``crx_out_*``
-exactly CRX_OUT_LAT (30) cycles after the cycle in which input word w+5 was
-accepted, whatever the valid gaps before it. With gap-free input that is 35
+exactly CRX_OUT_LAT (31) cycles after the cycle in which input word w+5 was
+accepted, whatever the valid gaps before it. With gap-free input that is 36
 cycles after word w itself, within the 64 that the receiver's targets allow. The first five words after a datapath
 reset produce no output until the five words after them arrive, and words
 still in the pipeline when the input stops stay there until more words

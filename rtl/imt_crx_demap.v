@@ -130,19 +130,23 @@ module imt_crx_demap (
   reg d1_valid;
   reg d2_valid;
   reg d3_valid;
+  reg d4_valid;
   reg [DATA_SYMS-1:0] d1_erase;
   reg [DATA_SYMS-1:0] d2_erase;
   reg [DATA_SYMS-1:0] d3_erase;
+  reg [DATA_SYMS-1:0] d4_erase;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid <= 1'b0;
       d2_valid <= 1'b0;
       d3_valid <= 1'b0;
+      d4_valid <= 1'b0;
     end else begin
       d1_valid <= d0_valid;
       d2_valid <= d1_valid;
       d3_valid <= d2_valid;
+      d4_valid <= d3_valid;
     end
   end
 
@@ -156,12 +160,15 @@ module imt_crx_demap (
     if (d2_valid) begin
       d3_erase <= d2_erase;
     end
+    if (d3_valid) begin
+      d4_erase <= d3_erase;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // LLR pairs: dimension d of symbol s is X-I, X-Q, Y-I, Y-Q for d = 0..3
 
-  wire [  CRX_LLR_BUS_W-1:0] llr_d3;
+  wire [  CRX_LLR_BUS_W-1:0] llr_d4;
   wire [CRX_DEM_SCALE_W-1:0] scale_x_d0 = gain_q * recip_x;
   wire [CRX_DEM_SCALE_W-1:0] scale_y_d0 = gain_q * recip_y;
 
@@ -179,6 +186,9 @@ module imt_crx_demap (
       reg [CRX_DEM_SHIFT_W-1:0] d2_shift_x;
       reg [CRX_DEM_SHIFT_W-1:0] d2_shift_y;
       reg [CRX_DEM_PRIOR_W-1:0] d2_prior;
+      reg [CRX_DEM_SHIFT_W-1:0] d3_shift_x;
+      reg [CRX_DEM_SHIFT_W-1:0] d3_shift_y;
+      reg [CRX_DEM_PRIOR_W-1:0] d3_prior;
       wire keep_d0 = !data_erase_d0[s];
 
       always @(posedge clk) begin
@@ -194,6 +204,11 @@ module imt_crx_demap (
           d2_shift_y <= d1_shift_y;
           d2_prior   <= d1_prior;
         end
+        if (d2_valid) begin
+          d3_shift_x <= d2_shift_x;
+          d3_shift_y <= d2_shift_y;
+          d3_prior   <= d2_prior;
+        end
       end
 
       for (d = 0; d < CRX_DEM_DIMS; d = d + 1) begin : g_dim
@@ -208,10 +223,11 @@ module imt_crx_demap (
             .d1_valid   (d1_valid),
             .d1_scale   ((d < 2) ? d1_scale_x : d1_scale_y),
             .d2_valid   (d2_valid),
-            .d2_shift   ((d < 2) ? d2_shift_x : d2_shift_y),
-            .d2_prior   (d2_prior),
-            .d3_llr_sign(llr_d3[LANE*CRX_LLR_W+:CRX_LLR_W]),
-            .d3_llr_amp (llr_d3[(LANE+1)*CRX_LLR_W+:CRX_LLR_W])
+            .d3_valid   (d3_valid),
+            .d3_shift   ((d < 2) ? d3_shift_x : d3_shift_y),
+            .d3_prior   (d3_prior),
+            .d4_llr_sign(llr_d4[LANE*CRX_LLR_W+:CRX_LLR_W]),
+            .d4_llr_amp (llr_d4[(LANE+1)*CRX_LLR_W+:CRX_LLR_W])
         );
       end
     end
@@ -220,14 +236,14 @@ module imt_crx_demap (
   // ---------------------------------------------------------------------------
   // Erasure and output register
 
-  wire [CRX_LLR_BUS_W-1:0] llr_kept_d3;
-  wire [CRX_ERASE_GROUPS-1:0] flags_d3;
+  wire [CRX_LLR_BUS_W-1:0] llr_kept_d4;
+  wire [CRX_ERASE_GROUPS-1:0] flags_d4;
 
   generate
     for (s = 0; s < DATA_SYMS; s = s + 1) begin : g_erase
-      assign llr_kept_d3[s*CRX_DEM_LLRS*CRX_LLR_W+:CRX_DEM_LLRS*CRX_LLR_W] =
-          {(CRX_DEM_LLRS * CRX_LLR_W) {!d3_erase[s]}}
-          & llr_d3[s*CRX_DEM_LLRS*CRX_LLR_W+:CRX_DEM_LLRS*CRX_LLR_W];
+      assign llr_kept_d4[s*CRX_DEM_LLRS*CRX_LLR_W+:CRX_DEM_LLRS*CRX_LLR_W] =
+          {(CRX_DEM_LLRS * CRX_LLR_W) {!d4_erase[s]}}
+          & llr_d4[s*CRX_DEM_LLRS*CRX_LLR_W+:CRX_DEM_LLRS*CRX_LLR_W];
     end
 
     // Flag g covers lanes 20g..20g+19; symbol s covers lanes 8s..8s+7
@@ -237,7 +253,7 @@ module imt_crx_demap (
         assign covers[s] = ((s * CRX_DEM_LLRS) / CRX_ERASE_SPAN == g)
             || ((s * CRX_DEM_LLRS + CRX_DEM_LLRS - 1) / CRX_ERASE_SPAN == g);
       end
-      assign flags_d3[g] = |(covers & d3_erase);
+      assign flags_d4[g] = |(covers & d4_erase);
     end
   endgenerate
 
@@ -246,16 +262,16 @@ module imt_crx_demap (
       crx_out_valid <= 1'b0;
       crx_out_erase <= {CRX_ERASE_GROUPS{1'b0}};
     end else begin
-      crx_out_valid <= d3_valid;
-      if (d3_valid) begin
-        crx_out_erase <= flags_d3;
+      crx_out_valid <= d4_valid;
+      if (d4_valid) begin
+        crx_out_erase <= flags_d4;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (d3_valid) begin
-      crx_out_llr <= llr_kept_d3;
+    if (d4_valid) begin
+      crx_out_llr <= llr_kept_d4;
     end
   end
 

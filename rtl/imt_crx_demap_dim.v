@@ -8,17 +8,22 @@ module imt_crx_demap_dim (
     input wire        d1_valid,
     input wire [16:0] d1_scale,
     input wire        d2_valid,
-    input wire [ 4:0] d2_shift,
-    input wire [ 3:0] d2_prior,
+    input wire        d3_valid,
+    input wire [ 4:0] d3_shift,
+    input wire [ 3:0] d3_prior,
 
-    output reg [4:0] d3_llr_sign,
-    output reg [4:0] d3_llr_amp
+    output reg [4:0] d4_llr_sign,
+    output reg [4:0] d4_llr_amp
 );
 
   `include "imt_crx_params.vh"
   `include "imt_crx_demap.vh"
 
   localparam integer QUOT_W = 6;
+  localparam integer SCALE_LO_W = 9;
+  localparam integer SCALE_HI_W = CRX_DEM_SCALE_W - SCALE_LO_W;
+  localparam integer PART_LO_W = CRX_DEM_MAG_W + SCALE_LO_W;
+  localparam integer PART_HI_W = CRX_DEM_MAG_W + SCALE_HI_W;
   localparam integer SUM_W = 7;
   localparam integer TWO_L_VALUE = 2 * CRX_LVL;
   localparam integer QUOT_TOP_VALUE = 2 * CRX_DEM_CLAMP;
@@ -49,35 +54,58 @@ module imt_crx_demap_dim (
     end
   end
 
-  // Scale
-  reg [CRX_DEM_PROD_W-1:0] d2_sign_prod;
+  // Scale in two partial products
+  // The product is split at bit 9 of the scale and summed a stage later, because one
+  // 10x17 multiply with its final carry chain does not fit a cycle in the full design.
+  reg [PART_LO_W-1:0] d2_sign_lo;
+  reg [PART_HI_W-1:0] d2_sign_hi;
   reg d2_sign_neg;
-  reg [CRX_DEM_PROD_W-1:0] d2_amp_prod;
+  reg [PART_LO_W-1:0] d2_amp_lo;
+  reg [PART_HI_W-1:0] d2_amp_hi;
   reg d2_amp_neg;
 
   always @(posedge clk) begin
     if (d1_valid) begin
-      d2_sign_prod <= d1_sign_mag * d1_scale;
-      d2_sign_neg  <= d1_sign_neg;
-      d2_amp_prod  <= d1_amp_mag * d1_scale;
-      d2_amp_neg   <= d1_amp_neg;
+      d2_sign_lo  <= d1_sign_mag * d1_scale[SCALE_LO_W-1:0];
+      d2_sign_hi  <= d1_sign_mag * d1_scale[CRX_DEM_SCALE_W-1:SCALE_LO_W];
+      d2_sign_neg <= d1_sign_neg;
+      d2_amp_lo   <= d1_amp_mag * d1_scale[SCALE_LO_W-1:0];
+      d2_amp_hi   <= d1_amp_mag * d1_scale[CRX_DEM_SCALE_W-1:SCALE_LO_W];
+      d2_amp_neg  <= d1_amp_neg;
+    end
+  end
+
+  // Sum the partial products
+  reg [CRX_DEM_PROD_W-1:0] d3_sign_prod;
+  reg d3_sign_neg;
+  reg [CRX_DEM_PROD_W-1:0] d3_amp_prod;
+  reg d3_amp_neg;
+
+  always @(posedge clk) begin
+    if (d2_valid) begin
+      d3_sign_prod <= {{(CRX_DEM_PROD_W - PART_LO_W) {1'b0}}, d2_sign_lo}
+          + {{(CRX_DEM_PROD_W - PART_HI_W - SCALE_LO_W) {1'b0}}, d2_sign_hi, {SCALE_LO_W{1'b0}}};
+      d3_sign_neg <= d2_sign_neg;
+      d3_amp_prod <= {{(CRX_DEM_PROD_W - PART_LO_W) {1'b0}}, d2_amp_lo}
+          + {{(CRX_DEM_PROD_W - PART_HI_W - SCALE_LO_W) {1'b0}}, d2_amp_hi, {SCALE_LO_W{1'b0}}};
+      d3_amp_neg <= d2_amp_neg;
     end
   end
 
   // Round half away from zero and clamp the magnitude at 31
-  wire [CRX_DEM_PROD_W-1:0] sign_quot = d2_sign_prod >> d2_shift;
-  wire [CRX_DEM_PROD_W-1:0] amp_quot = d2_amp_prod >> d2_shift;
+  wire [CRX_DEM_PROD_W-1:0] sign_quot = d3_sign_prod >> d3_shift;
+  wire [CRX_DEM_PROD_W-1:0] amp_quot = d3_amp_prod >> d3_shift;
   wire [QUOT_W-1:0] sign_quot_sat = (sign_quot > {{(CRX_DEM_PROD_W - QUOT_W) {1'b0}}, QUOT_TOP})
       ? QUOT_TOP : sign_quot[QUOT_W-1:0];
   wire [QUOT_W-1:0] amp_quot_sat = (amp_quot > {{(CRX_DEM_PROD_W - QUOT_W) {1'b0}}, QUOT_TOP})
       ? QUOT_TOP : amp_quot[QUOT_W-1:0];
-  wire signed [SUM_W-1:0] sign_mag_d2 = {2'b00, sign_quot_sat[QUOT_W-1:1] + sign_quot_sat[0]};
-  wire signed [SUM_W-1:0] amp_mag_d2 = {2'b00, amp_quot_sat[QUOT_W-1:1] + amp_quot_sat[0]};
+  wire signed [SUM_W-1:0] sign_mag_d3 = {2'b00, sign_quot_sat[QUOT_W-1:1] + sign_quot_sat[0]};
+  wire signed [SUM_W-1:0] amp_mag_d3 = {2'b00, amp_quot_sat[QUOT_W-1:1] + amp_quot_sat[0]};
 
   // Apply the sign, add the prior on the amplitude bit and saturate to +-15
-  wire signed [SUM_W-1:0] sign_value = d2_sign_neg ? -sign_mag_d2 : sign_mag_d2;
-  wire signed [SUM_W-1:0] amp_value = (d2_amp_neg ? -amp_mag_d2 : amp_mag_d2) + $signed(
-      {{(SUM_W - CRX_DEM_PRIOR_W) {1'b0}}, d2_prior}
+  wire signed [SUM_W-1:0] sign_value = d3_sign_neg ? -sign_mag_d3 : sign_mag_d3;
+  wire signed [SUM_W-1:0] amp_value = (d3_amp_neg ? -amp_mag_d3 : amp_mag_d3) + $signed(
+      {{(SUM_W - CRX_DEM_PRIOR_W) {1'b0}}, d3_prior}
   );
   wire [CRX_LLR_W-1:0] sign_sat = (sign_value > LLR_TOP) ? LLR_TOP[CRX_LLR_W-1:0]
       : (sign_value < LLR_BOTTOM) ? LLR_BOTTOM[CRX_LLR_W-1:0] : sign_value[CRX_LLR_W-1:0];
@@ -85,9 +113,9 @@ module imt_crx_demap_dim (
       : (amp_value < LLR_BOTTOM) ? LLR_BOTTOM[CRX_LLR_W-1:0] : amp_value[CRX_LLR_W-1:0];
 
   always @(posedge clk) begin
-    if (d2_valid) begin
-      d3_llr_sign <= sign_sat;
-      d3_llr_amp  <= amp_sat;
+    if (d3_valid) begin
+      d4_llr_sign <= sign_sat;
+      d4_llr_amp  <= amp_sat;
     end
   end
 

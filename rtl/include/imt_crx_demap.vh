@@ -3,7 +3,7 @@
 // Every module uses only part of these constants, so unused ones are not lint findings
 /* verilator lint_off UNUSEDPARAM */
 
-localparam integer CRX_DEM_LAT = 5;
+localparam integer CRX_DEM_LAT = 6;
 localparam integer CRX_DEM_NOISE_DELAY = 16;
 localparam integer CRX_DEM_NOISE_INIT = 512;
 localparam integer CRX_DEM_NOISE_W = 16;

@@ -84,7 +84,7 @@ localparam integer CRX_D_A            = 48;
 localparam integer CRX_U_LOG2_MAX     = 4;
 
 // Output word w leaves this many cycles after the cycle that accepts input word w+5
-localparam integer CRX_OUT_LAT        = 30;
+localparam integer CRX_OUT_LAT        = 31;
 
 // Register commits
 localparam integer CRX_COMMIT_WORDS   = 64;

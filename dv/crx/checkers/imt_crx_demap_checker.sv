@@ -10,8 +10,8 @@ module imt_crx_demap_checker (
     input logic         d0_valid,
     input logic [ 19:0] take_same,
     input logic [ 19:0] take_next,
-    input logic         d3_valid,
-    input logic [ 19:0] d3_erase,
+    input logic         d4_valid,
+    input logic [ 19:0] d4_erase,
     input logic         crx_out_valid,
     input logic [799:0] crx_out_llr,
     input logic [  7:0] crx_out_erase,
@@ -22,7 +22,7 @@ module imt_crx_demap_checker (
     input logic [ 10:0] win_count_q
 );
 
-  localparam int LAT = 5;
+  localparam int LAT = 6;
 
   // Per-symbol erasure of the word now on the output
   logic        past_valid;
@@ -37,7 +37,7 @@ module imt_crx_demap_checker (
   end
 
   always_ff @(posedge clk) begin
-    if (d3_valid) out_erase_syms <= d3_erase;
+    if (d4_valid) out_erase_syms <= d4_erase;
   end
 
   function automatic bit has_min_code(logic [799:0] llr);
@@ -127,8 +127,8 @@ bind imt_crx_demap imt_crx_demap_checker u_demap_checker (
     .d0_valid(d0_valid),
     .take_same(take_same),
     .take_next(take_next),
-    .d3_valid(d3_valid),
-    .d3_erase(d3_erase),
+    .d4_valid(d4_valid),
+    .d4_erase(d4_erase),
     .crx_out_valid(crx_out_valid),
     .crx_out_llr(crx_out_llr),
     .crx_out_erase(crx_out_erase),
@@ -142,39 +142,39 @@ bind imt_crx_demap imt_crx_demap_checker u_demap_checker (
 // Assertions of one dimension's LLR pair
 module imt_crx_demap_dim_checker (
     input logic              clk,
-    input logic              d2_valid,
+    input logic              d3_valid,
     input logic signed [6:0] sign_value,
     input logic signed [6:0] amp_value,
-    input logic        [4:0] d3_llr_sign,
-    input logic        [4:0] d3_llr_amp
+    input logic        [4:0] d4_llr_sign,
+    input logic        [4:0] d4_llr_amp
 );
 
   // Saturation selects: above, below or inside the LLR range
   a_sign_sat_onehot :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
-      d2_valid |-> $onehot({sign_value > 7'sd15, sign_value < -7'sd15,
+      d3_valid |-> $onehot({sign_value > 7'sd15, sign_value < -7'sd15,
                             sign_value >= -7'sd15 && sign_value <= 7'sd15}));
 
   a_amp_sat_onehot :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
-      d2_valid |-> $onehot({amp_value > 7'sd15, amp_value < -7'sd15,
+      d3_valid |-> $onehot({amp_value > 7'sd15, amp_value < -7'sd15,
                             amp_value >= -7'sd15 && amp_value <= 7'sd15}));
 
   a_sign_range :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
-      d2_valid |-> sign_value >= -7'sd31 && sign_value <= 7'sd31);
+      d3_valid |-> sign_value >= -7'sd31 && sign_value <= 7'sd31);
 
   a_llr_not_min :
   assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
-      $past(d2_valid) |-> d3_llr_sign != 5'b10000 && d3_llr_amp != 5'b10000);
+      $past(d3_valid) |-> d4_llr_sign != 5'b10000 && d4_llr_amp != 5'b10000);
 
 endmodule
 
 bind imt_crx_demap_dim imt_crx_demap_dim_checker u_dim_checker (
     .clk(clk),
-    .d2_valid(d2_valid),
+    .d3_valid(d3_valid),
     .sign_value(sign_value),
     .amp_value(amp_value),
-    .d3_llr_sign(d3_llr_sign),
-    .d3_llr_amp(d3_llr_amp)
+    .d4_llr_sign(d4_llr_sign),
+    .d4_llr_amp(d4_llr_amp)
 );

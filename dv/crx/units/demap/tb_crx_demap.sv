@@ -2,7 +2,7 @@
 
 module tb_crx_demap;
 
-  localparam int LAT = 5;
+  localparam int LAT = 6;
   localparam int L = 32;
   localparam int SYMS = 21;
   localparam int DATA_SYMS = 20;

@@ -3,7 +3,7 @@
 module tb_crx_demap_model;
   import imt_crx_model_pkg::*;
 
-  localparam int LAT = 5;
+  localparam int LAT = 6;
   localparam int WORDS = 20000;
   localparam int MIN_ESTIMATES = 150;
 
