@@ -509,7 +509,8 @@ register read equalled the model.
      - 16,876
    * - crx_system_long
      - fails: no FEC block framed in 60,000 words at 15 dB on the reference
-       channel (run on the merge 6520c76)
+       channel; at 15 dB without offset (seed 3) the receiver was locked in
+       101 cycles of 20,000 words
      - 60,000 input words
 
 Every failure above is a receiver behaviour with the design and the model

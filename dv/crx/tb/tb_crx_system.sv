@@ -156,6 +156,7 @@ module tb_crx_system;
   int                 cycle;
   int                 words_in;
   int                 crx_lock_word = -1;
+  int                 locked_cycles;
 
   task automatic apb_write(bit [11:0] address, bit [31:0] data);
     @(negedge clk);
@@ -227,6 +228,7 @@ module tb_crx_system;
     if (fec_tx_rst_n && tx_out_valid === 1'b1) ch.add_stream_word(tx_out_data);
 
     // Receiver lock
+    if (crx_lock === 1'b1) locked_cycles <= locked_cycles + 1;
     if (crx_lock === 1'b1 && crx_lock_word < 0) begin
       crx_lock_word = words_in;
       $display("system: receiver locked at input word %0d", words_in);
@@ -304,6 +306,7 @@ module tb_crx_system;
     repeat (4) @(posedge clk);
     $display("system: %0d input words, %0d blocks out, %0d clean, %0d exact, %0d checked after the first clean one, %0d failed",
              words_in, blocks_out, blocks_clean, blocks_exact, blocks_checked, block_errors);
+    $display("system: the receiver was locked in %0d cycles", locked_cycles);
     if (ch.stream_underruns > 0) begin
       errors++;
       $error("system: the channel ran out of coded bits %0d times", ch.stream_underruns);
