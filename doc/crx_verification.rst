@@ -518,6 +518,11 @@ in agreement: lock that is gained but not held at 14.5 to 16 dB, at 200 to
 500 MHz or on the principal states, and whole-word erasures that make an
 FEC block low-confidence.
 
+On the later merge ace8c33, which brings new reset values (CMA_WORDS 8192,
+MU_CMA 8, MU_DD 7, BPS_LIMIT 96, FREQ_GAIN 3), every test that locks
+differs from the model from its first locked words (crx_top_clean seed 1:
+output word 8,508), while the model's matching change waits for its merge.
+
 The receiver with the model runs at 300 to 1,000 words per second in the
 simulator, the system test with the FEC at about 130 words per second. A
 short test takes 7 to 22 s on one core, the long runs 19 to 69 s, and the
@@ -525,5 +530,5 @@ long system test about 4 minutes.
 
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
-ran crx_top_static at about 2,500 words per second, every word equal to the
-model.
+ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
+second), passing with every word equal to the model.
