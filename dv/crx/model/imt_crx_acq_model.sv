@@ -68,7 +68,7 @@ class imt_crx_acq_model;
     end
 
     // Counts including this release
-    state_count = bump(state_count);
+    if (!(state == CRX_ST_CMA && flags[CRX_WFLAG_LOS])) state_count = bump(state_count);
     if (state != CRX_ST_LOCKED) acq_count = bump(acq_count);
     if (state == CRX_ST_LOCKED) loss_window = {loss_window[62:0], disagree || slip};
     cma_words = copy.cma_words == 0 ? 1 : copy.cma_words;
@@ -92,7 +92,7 @@ class imt_crx_acq_model;
       next = CRX_ST_CMA;
     end else if (state == CRX_ST_LOCKED && copy.loss_limit != 0 && $countones(loss_window) >= copy.loss_limit) begin
       next = CRX_ST_CMA;
-    end else if (state == CRX_ST_CMA && state_count >= cma_words) begin
+    end else if (state == CRX_ST_CMA && !flags[CRX_WFLAG_LOS] && state_count >= cma_words) begin
       next = CRX_ST_LANE;
     end else if (state == CRX_ST_LANE && lane_ok) begin
       next = CRX_ST_SYNC;

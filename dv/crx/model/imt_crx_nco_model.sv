@@ -23,6 +23,9 @@ class imt_crx_nco_model;
   int  phase_prev_x;
   int  phase_prev_y;
 
+  // Interval at which the last reload applied
+  int  reload_interval;
+
   // Reloads waiting for their word
   int  reload_word[4];
   int  reloads;
@@ -49,6 +52,7 @@ class imt_crx_nco_model;
     phase_prev_x = 0;
     phase_prev_y = 0;
     reloads = 0;
+    reload_interval = 0;
     last_angle = 0;
     last_magnitude = 0;
     last_held = 0;
@@ -107,6 +111,7 @@ class imt_crx_nco_model;
     int angle;
     int magnitude;
     longint step;
+    int shift;
     bit reload;
     for (int n = 0; n < 3; n++) gain_prev[n] = gain_now[n];
     gain_now[0] = cfg.freq_gain;
@@ -123,8 +128,10 @@ class imt_crx_nco_model;
       last_magnitude = magnitude;
       last_held = det_los[index] || magnitude < gain_prev[2] || discard[index];
       if (!last_held) begin
-        // An interval released entirely in lock moves the increment by its slope alone
-        step = longint'(freq) + (all_locked[index] ? 0 : crx_rnd(angle, gain_prev[0]))
+        // The detector's shift grows by two 32 intervals after a reload, and an interval
+        // released entirely in lock moves the increment by its slope alone
+        shift = k - reload_interval < 32 ? gain_prev[0] : (gain_prev[0] + 2 > 15 ? 15 : gain_prev[0] + 2);
+        step = longint'(freq) + (all_locked[index] ? 0 : crx_rnd(angle, shift))
              + crx_rnd(128 * longint'(slope_x[index] + slope_y[index]), gain_prev[1]);
         freq = int'(crx_sat_long(step, CRX_NCO_LIMIT));
       end
@@ -136,6 +143,7 @@ class imt_crx_nco_model;
     for (int r = 0; r < reloads; r++) if (reload_word[r] == w) reload = 1;
     if (reload) begin
       freq = freq_init;
+      reload_interval = w >> 6;
       discard[((w>>6)-1)%RING] = 1;
       for (int r = 0; r < reloads; r++)
         if (reload_word[r] == w) begin

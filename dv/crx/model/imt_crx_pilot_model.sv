@@ -5,6 +5,7 @@ class imt_crx_pilot_model;
   localparam int AGREE = 0;
   localparam int SLIP = 1;
   localparam int DISAGREE = 2;
+  localparam int PILOT_LEVEL = 3 * CRX_LVL / 2;
 
   // Delay line of phase-search words, index word mod RING
   int  line_i[2][RING][CRX_SYMS];
@@ -146,8 +147,9 @@ class imt_crx_pilot_model;
     return c;
   endfunction
 
+  // A pilot counts when both parts reach 1.5 L, below the decision level on purpose
   static function bit pilot_valid(int value_i, int value_q);
-    return (value_i >= 2 * CRX_LVL || value_i <= -2 * CRX_LVL) && (value_q >= 2 * CRX_LVL || value_q <= -2 * CRX_LVL);
+    return (value_i >= PILOT_LEVEL || value_i <= -PILOT_LEVEL) && (value_q >= PILOT_LEVEL || value_q <= -PILOT_LEVEL);
   endfunction
 
   // Pilot bits {b_I, b_Q} of a corner and back

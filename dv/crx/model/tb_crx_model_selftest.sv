@@ -250,8 +250,8 @@ module tb_crx_model_selftest;
     int     seed;
     bit [31:0] status;
 
-    if (!$value$plusargs("words=%d", words)) words = 12000;
-    if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 8000;
+    if (!$value$plusargs("words=%d", words)) words = 16000;
+    if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 12000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("settle=%d", settle)) settle = 8;
     angle = 0.2;
