@@ -153,8 +153,9 @@ noise burst or a step of other than a quarter turn raises the metric of
 every symbol and still exceeds the bound.
 
 The bound of word w is formed while word w-1 is decided, so the unit reads
-the BPS_LIMIT of interval m from ``cfg_bps_limit`` when word 64m-1 is
-decided. The register commit for interval m has always happened by then,
+the BPS_LIMIT of interval m from ``cfg_bps_limit`` (through a register) when
+word 64m-1 leaves the minimum search. The register commit for interval m
+has always happened by then,
 because it takes place when the input unit accepts word 64m-1.
 
 An outlier word still updates the mean, with its metric clipped to the

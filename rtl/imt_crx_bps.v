@@ -80,8 +80,8 @@ module imt_crx_bps (
   wire    [ IDX_W-1:0] bps_u_y_s7;
   wire                 bps_outlier_x_s8;
   wire                 bps_outlier_y_s8;
-  wire                 bps_interval_start_s7;
-  wire                 bps_interval_end_s7;
+  wire                 bps_interval_start_s6;
+  wire                 bps_interval_end_s6;
 
   integer              sym;
   integer              stage;
@@ -216,8 +216,8 @@ module imt_crx_bps (
     end
   end
 
-  assign bps_interval_start_s7 = bps_tag_q[7][5:0] == 6'd0;
-  assign bps_interval_end_s7   = bps_tag_q[7][5:0] == 6'd63;
+  assign bps_interval_start_s6 = bps_tag_q[6][5:0] == 6'd0;
+  assign bps_interval_end_s6   = bps_tag_q[6][5:0] == 6'd63;
 
   // Metrics of both polarizations
   imt_crx_bps_metric u_metric_x (
@@ -249,8 +249,8 @@ module imt_crx_bps (
       .valid_s5         (bps_valid_s5),
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
-      .interval_start_s7(bps_interval_start_s7),
-      .interval_end_s7  (bps_interval_end_s7),
+      .interval_start_s6(bps_interval_start_s6),
+      .interval_end_s6  (bps_interval_end_s6),
       .u_s7             (bps_u_x_s7),
       .outlier_s8       (bps_outlier_x_s8)
   );
@@ -265,8 +265,8 @@ module imt_crx_bps (
       .valid_s5         (bps_valid_s5),
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
-      .interval_start_s7(bps_interval_start_s7),
-      .interval_end_s7  (bps_interval_end_s7),
+      .interval_start_s6(bps_interval_start_s6),
+      .interval_end_s6  (bps_interval_end_s6),
       .u_s7             (bps_u_y_s7),
       .outlier_s8       (bps_outlier_y_s8)
   );

@@ -10,8 +10,8 @@ module imt_crx_bps_decide (
     input  wire         valid_s5,
     input  wire         valid_s6,
     input  wire         valid_s7,
-    input  wire         interval_start_s7,
-    input  wire         interval_end_s7,
+    input  wire         interval_start_s6,
+    input  wire         interval_end_s6,
     output wire [  6:0] u_s7,
     output reg          outlier_s8
 );
@@ -53,6 +53,7 @@ module imt_crx_bps_decide (
   wire    [   LIMIT_W-1:0] bps_limit;
   wire    [   LIMIT_W-1:0] bps_limit_next;
   reg     [   LIMIT_W-1:0] bps_cfg_limit_q;
+  reg     [   LIMIT_W-1:0] bps_limit_next_q;
   wire    [    PROD_W-1:0] bps_bound_next;
   wire    [    PROD_W-1:0] bps_scaled_min;
   wire                     bps_outlier;
@@ -163,9 +164,9 @@ module imt_crx_bps_decide (
 
   // Outlier flag against the mean after the word before the previous one. The bound of a word
   // is formed while the word before it is decided, so the multiply stays out of the mean loop.
-  assign bps_limit = interval_start_s7 ? bps_cfg_limit_q : bps_limit_q;
-  assign bps_limit_next = interval_end_s7 ? bps_cfg_limit_q : bps_limit;
-  assign bps_bound_next = bps_limit_next * bps_mean_q + FLOOR;
+  assign bps_limit = interval_start_s6 ? bps_cfg_limit_q : bps_limit_q;
+  assign bps_limit_next = interval_end_s6 ? bps_cfg_limit_q : bps_limit;
+  assign bps_bound_next = bps_limit_next_q * bps_mean_q + FLOOR;
   assign bps_scaled_min = {{(PROD_W - WORD_W - SCALE) {1'b0}}, bps_min_s7, {SCALE{1'b0}}};
   assign bps_outlier = bps_words_q[1] && bps_scaled_min > bps_bound_q;
   assign bps_clipped = bps_outlier ? bps_bound_q[SCALE+WORD_W-1:SCALE] : bps_min_s7;
@@ -173,25 +174,29 @@ module imt_crx_bps_decide (
       ? {bps_min_s7, {CRX_BPS_MEAN_SHIFT{1'b0}}}
       : bps_mean_q - (bps_mean_q >> CRX_BPS_MEAN_SHIFT) + {{(MEAN_W - WORD_W) {1'b0}}, bps_clipped};
 
-  // Register the setting once, away from the multiply
+  // Register the setting once, and form the limit of the word after the one entering stage 7
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bps_cfg_limit_q <= {LIMIT_W{1'b0}};
+      bps_cfg_limit_q  <= {LIMIT_W{1'b0}};
+      bps_limit_q      <= {LIMIT_W{1'b0}};
+      bps_limit_next_q <= {LIMIT_W{1'b0}};
     end else begin
       bps_cfg_limit_q <= cfg_bps_limit;
+      if (valid_s6) begin
+        bps_limit_q      <= bps_limit;
+        bps_limit_next_q <= bps_limit_next;
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bps_words_q <= 2'd0;
-      bps_limit_q <= {LIMIT_W{1'b0}};
       bps_mean_q  <= {MEAN_W{1'b0}};
       bps_bound_q <= {PROD_W{1'b0}};
       outlier_s8  <= 1'b0;
     end else if (valid_s7) begin
       if (!bps_words_q[1]) bps_words_q <= bps_words_q + 2'd1;
-      bps_limit_q <= bps_limit;
       bps_mean_q  <= bps_mean_next;
       bps_bound_q <= bps_bound_next;
       outlier_s8  <= bps_outlier;
