@@ -155,8 +155,8 @@ every symbol and still exceeds the bound.
 The bound of word w is formed while word w-1 is decided, so the unit reads
 the BPS_LIMIT of interval m from ``cfg_bps_limit`` (through a register) when
 word 64m-1 leaves the minimum search. The register commit for interval m
-has always happened by then,
-because it takes place when the input unit accepts word 64m-1.
+has always happened by then, because it takes place when the input unit
+accepts word 64m-1.
 
 An outlier word still updates the mean, with its metric clipped to the
 bound, so the mean can follow a real change of the noise level by up to
