@@ -459,7 +459,7 @@ quadrant per raw symbol. All expected values come from that stimulus:
      - Outputs three symbols apart: every lane search fails
    * - random0, random1
      - Lane, skew, order and SLIP_CONFIRM drawn from the seed, then an event
-       every 6 to 9 words: a step on X or on both outputs, a disturbed
+       every 10 to 13 words: a step on X or on both outputs, a disturbed
        pilot, a saturated word or an outlier
 
 The test passes with more than 150,000 checks and no error. It was run with

@@ -1235,7 +1235,8 @@ module tb_crx_pilot;
     check(n_lane_fail == 2 && n_lock_gain == 0, $sformatf(
           "skew3_fails: %0d lane failures and no lock", n_lane_fail));
 
-    // Random settings and events, one event every 6 to 9 words
+    // Random settings and events, one every 10 to 13 words so that at most
+    // 14 event words fall in a loss window
     for (int r = 0; r < 2; r++) begin
       int w, kind, skew, bad_kind;
       defaults();
@@ -1267,7 +1268,7 @@ module tb_crx_pilot;
         end
         b_pause_word[n_pause] = w + $urandom_range(0, 4);
         n_pause++;
-        w += $urandom_range(6, 9);
+        w += $urandom_range(10, 13);
       end
       run($sformatf("random%0d", r), 1'($urandom_range(0, 1)));
       check_slips($sformatf("random%0d", r), 0);
