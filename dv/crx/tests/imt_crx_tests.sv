@@ -1,5 +1,7 @@
 // Receiver top-level tests
 
+`include "imt_crx_test_accuracy.sv"
+
 // Clean static channel
 class imt_crx_test_static extends imt_crx_test;
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -633,6 +635,7 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
   imt_crx_test_los_return los_test;
   imt_crx_test_acquire acquire_test;
   imt_crx_test_long long_test;
+  imt_crx_test_accuracy accuracy_test;
   case (name)
     "clean": begin
       clean_test = new(name, vif, twin_vif);
@@ -709,6 +712,10 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
     "long": begin
       long_test = new(name, vif, twin_vif);
       return long_test;
+    end
+    "accuracy": begin
+      accuracy_test = new(name, vif, twin_vif);
+      return accuracy_test;
     end
     default: return null;
   endcase
