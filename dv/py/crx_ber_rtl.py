@@ -182,9 +182,15 @@ def main():
                 if r["source"] == "rtl" and r["channel"] == "reference" and r["esn0_db"] == esn0}
         still, moving = pair.get(0), pair.get(args.rotation)
         if still and moving and still["ber"] and moving["ber"]:
-            # Express the BER ratio in dB through the local slope of the theory curve
-            slope = (math.log10(theory_ber(esn0 - 0.25)) - math.log10(theory_ber(esn0 + 0.25))) / 0.5
-            delta = (math.log10(moving["ber"]) - math.log10(still["ber"])) / slope
+            # Read the rotating point's BER off the static curve, or through the theory curve's slope without one
+            static = [(r["esn0_db"], r["ber"]) for r in rows
+                      if r["source"] == "rtl" and r["channel"] == "reference" and r["rotation_krad_s"] == 0]
+            equal = crossing(static, moving["ber"])
+            if equal is not None:
+                delta = esn0 - equal
+            else:
+                slope = (math.log10(theory_ber(esn0 - 0.25)) - math.log10(theory_ber(esn0 + 0.25))) / 0.5
+                delta = (math.log10(moving["ber"]) - math.log10(still["ber"])) / slope
             print(f"crx_ber_rtl: tracking at {esn0:.2f} dB: BER {still['ber']:.3e} static, {moving['ber']:.3e} at "
                   f"{args.rotation} krad/s, about {delta:+.2f} dB, {moving['lock_losses']} lock losses")
     if failed:
