@@ -90,10 +90,11 @@ with the simulator at seed 1.
        count that ACQ_TIMEOUT (16,384) compares with still counts them. With
        8,000 words of loss of signal from reset, CMA ends with the release
        of word 16,191, and the lane search is 192 releases in when the
-       acquisition count reaches 16,384 at word 16,383. The timeout initializes every tap and reloads
-       FREQ_INIT, and the receiver acquires again from the start. Any loss
-       of signal after which fewer than about 8,500 releases remain before
-       the acquisition count reaches ACQ_TIMEOUT has the same outcome.
+       acquisition count reaches 16,384 at word 16,383. The timeout
+       initializes every tap and reloads FREQ_INIT, and the receiver
+       acquires again from the start. Any loss of signal after which fewer
+       than about 8,500 releases remain before the acquisition count
+       reaches ACQ_TIMEOUT has the same outcome.
      - Medium
      - The acquisition count holds on loss-of-signal releases, as the CMA
        count does, so a timeout measures only time with signal.
