@@ -509,13 +509,19 @@ register read equalled the model.
      - 16,876
    * - crx_system_long
      - fails: no FEC block framed in 60,000 words at 15 dB on the reference
-       channel (run on the merge 6520c76)
+       channel; at 15 dB without offset (seed 3) the receiver was locked in
+       101 cycles of 20,000 words
      - 60,000 input words
 
 Every failure above is a receiver behaviour with the design and the model
 in agreement: lock that is gained but not held at 14.5 to 16 dB, at 200 to
 500 MHz or on the principal states, and whole-word erasures that make an
 FEC block low-confidence.
+
+On the later merge ace8c33, which brings new reset values (CMA_WORDS 8192,
+MU_CMA 8, MU_DD 7, BPS_LIMIT 96, FREQ_GAIN 3), every test that locks
+differs from the model from its first locked words (crx_top_clean seed 1:
+output word 8,508), while the model's matching change waits for its merge.
 
 The receiver with the model runs at 300 to 1,000 words per second in the
 simulator, the system test with the FEC at about 130 words per second. A
@@ -524,5 +530,5 @@ long system test about 4 minutes.
 
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
-ran crx_top_static at about 2,500 words per second, every word equal to the
-model.
+ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
+second), passing with every word equal to the model.
