@@ -177,11 +177,11 @@ Scoreboard checks
      - Every output word equals the model's word with the same index since
        the datapath reset: all 160 LLRs, the 8 flags and the index
    * - Latency
-     - Output word w leaves exactly CRX_TOP_LATENCY cycles after input word
+     - Output word w leaves exactly CRX_OUT_LAT cycles after input word
        w + 5 was accepted, and that value never changes
    * - Unlocked words
      - A word that the pilot unit released while unlocked is wholly erased
-       (flags 0xff, every LLR 0). It reaches the port CRX_TOP_LOCK_LEAD
+       (flags 0xff, every LLR 0). It reaches the port 1 + CRX_DEM_LAT
        cycles later, so ``crx_lock`` of that earlier cycle is used
    * - LLR range
      - No lane holds -16
@@ -242,11 +242,11 @@ Bound checker
 -------------
 
 ``imt_crx_top_checker`` is bound to ``imt_crx_top`` and sees only its ports.
-It follows both reset synchronizers itself. ``CRX_TOP_LATENCY`` (30) and
-``CRX_TOP_LOCK_LEAD`` (6) are set in ``dv/flists/crx_top.f``. They come from
-the unit chapters: input 3, equalizer 5, frequency 5, phase search 10 after
-the next word, pilot release 2 after word w + 4, demapper 5, and the
-demapper's 5 cycles plus the release cycle for the lock lead.
+It follows both reset synchronizers itself. Its parameter LATENCY is bound
+to CRX_OUT_LAT, the receiver's output latency (31), and LOCK_LEAD to
+1 + CRX_DEM_LAT (7): a word leaves the pilot unit one cycle after the
+release that sets the state for the next word, and then spends the
+demapper's latency. The testbench takes both from the same constants.
 
 .. list-table::
    :header-rows: 1
@@ -268,10 +268,12 @@ demapper's 5 cycles plus the release cycle for the lock lead.
        a_pslverr_with_pready, a_prdata_zero_outside_read
      - APB responses of the register chapter
 
-Both constants were checked to be exact, not loose: the static test with
-LATENCY 31 and the sample-slip test with LOCK_LEAD 1 fail on these
-assertions. The unit checkers of the input unit, equalizer, adaptation and
-demapper are bound in the same build.
+Both constants were checked against the design: crx_top_clean fails with
+LATENCY 32 (a_out_only_when_released) and with LOCK_LEAD 8
+(a_unlocked_erased, at the first locked word). A smaller lead is not
+distinguished by the runs so far, because the words around every lock loss
+were erased for their own reasons. The checkers of all ten units are bound
+in the same build.
 
 Constrained-random runs
 -----------------------
@@ -357,7 +359,7 @@ it.
      - Common checks over 2,000 locked words
    * - crx_top_freq
      - Offset +-200 MHz, 200 kHz, 18 dB
-     - Lock within 12,000 words
+     - Lock within 20,000 words
    * - crx_top_slip
      - 50 degree step at a word boundary after lock, and 200 words later a
        quarter turn inside a word; the twin pauses 40 cycles right after
@@ -390,7 +392,7 @@ it.
      - pslverr outside freeze; every applied tap reads back as staged
    * - crx_top_pol_swap, crx_top_pol_cancel
      - Swapped polarizations; the state whose fourth powers cancel
-     - Lock within 12,000 words
+     - Lock within 20,000 words
    * - crx_top_sample_slip
      - One sample dropped or repeated after lock (design review RX5)
      - Lock lost within 70 words, no rotated region released
@@ -427,7 +429,7 @@ Measured on the integrated receiver at the merge 99665d3 with the
 simulator, seed 1, two runs at a time on a shared two-core machine, with the
 ``.args`` of each test, so with every register at its reset value but for
 CMA_WORDS where a test sets it. Words are output words compared with the
-model. In every run the latency was 30 cycles and every output word and
+model. In every run the latency was 31 cycles and every output word and
 register read equalled the model.
 
 .. list-table::

@@ -4,6 +4,7 @@
 -f rtl/imt_top.f
 -f rtl/imt_crx_top.f
 -f dv/flists/checkers.f
+dv/crx/tb/imt_crx_tb_consts_pkg.sv
 dv/crx/checkers/imt_crx_top_checker.sv
 dv/crx/model/imt_crx_model_pkg.sv
 dv/crx/tb/imt_crx_chan_pkg.sv

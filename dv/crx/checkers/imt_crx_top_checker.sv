@@ -1,8 +1,8 @@
 // Receiver top-level assertions
 
 module imt_crx_top_checker #(
-    parameter int LATENCY   = 30,
-    parameter int LOCK_LEAD = 6
+    parameter int LATENCY   = 31,
+    parameter int LOCK_LEAD = 7
 ) (
     input logic         clk,
     input logic         presetn,
@@ -123,13 +123,9 @@ module imt_crx_top_checker #(
       crx_out_erase != 8'hff);
 endmodule
 
-`ifndef CRX_TOP_LOCK_LEAD
-`define CRX_TOP_LOCK_LEAD 6
-`endif
-
 bind imt_crx_top imt_crx_top_checker #(
     .LATENCY  (CRX_OUT_LAT),
-    .LOCK_LEAD(`CRX_TOP_LOCK_LEAD)
+    .LOCK_LEAD(imt_crx_tb_consts_pkg::LOCK_LEAD)
 ) u_imt_crx_top_checker (
     .clk          (clk),
     .presetn      (presetn),

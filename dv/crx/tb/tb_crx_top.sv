@@ -86,7 +86,7 @@ module tb_crx_top;
       $finish;
     end
     test.latency_required = CRX_OUT_LAT;
-    test.lock_lead = `CRX_TOP_LOCK_LEAD;
+    test.lock_lead = imt_crx_tb_consts_pkg::LOCK_LEAD;
     test.run();
   end
 endmodule

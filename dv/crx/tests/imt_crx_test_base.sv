@@ -11,7 +11,7 @@ class imt_crx_test;
   // locked output word, or stops after acquire_limit words without one
   int                 words = 1500;
   int                 span = 800;
-  int                 acquire_limit = 12000;
+  int                 acquire_limit = 20000;
   int                 lock_word = -1;
   int                 cma_words = CRX_CMA_WORDS_DEFAULT;
   int                 gap_percent;

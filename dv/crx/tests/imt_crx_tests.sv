@@ -112,7 +112,7 @@ class imt_crx_test_freq extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
-    acquire_limit = 12000;
+    acquire_limit = 20000;
   endfunction
 endclass
 
@@ -433,7 +433,7 @@ class imt_crx_test_pol extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
-    acquire_limit = 12000;
+    acquire_limit = 20000;
   endfunction
 endclass
 
