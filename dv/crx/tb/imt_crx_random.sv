@@ -135,8 +135,8 @@ class imt_crx_scenario;
   int                      cross_word = -1;
 
   constraint c_length {
-    words inside {[6000 : 7500]};
-    quiet_start inside {[4800 : 5200]};
+    words inside {[10000 : 11500]};
+    quiet_start inside {[8800 : 9200]};
   }
   constraint c_gaps {
     gap_percent dist {
@@ -162,7 +162,7 @@ class imt_crx_scenario;
       1 := 1,
       0 := 1
     };
-    cross_boundary inside {[82 : 110]};
+    cross_boundary inside {[140 : 170]};
     cross_lag inside {[0 : 2]};
   }
 
