@@ -392,7 +392,7 @@ it.
      - pslverr outside freeze; every applied tap reads back as staged
    * - crx_top_pol_swap, crx_top_pol_cancel
      - Swapped polarizations; the state whose fourth powers cancel
-     - Lock within 20,000 words
+     - Lock within 40,000 words, the acquisition target
    * - crx_top_sample_slip
      - One sample dropped or repeated after lock (design review RX5)
      - Lock lost within 70 words, no rotated region released
@@ -425,12 +425,11 @@ it.
 Results
 -------
 
-Measured on the integrated receiver at the merge 99665d3 with the
+Measured on the integrated receiver at the merge 93dbc53 with the
 simulator, seed 1, two runs at a time on a shared two-core machine, with the
-``.args`` of each test, so with every register at its reset value but for
-CMA_WORDS where a test sets it. Words are output words compared with the
-model. In every run the latency was 31 cycles and every output word and
-register read equalled the model.
+``.args`` of each test, so with every register at its reset value. Words are
+output words compared with the model. In every run the latency was 31
+cycles and every output word and register read equalled the model.
 
 .. list-table::
    :header-rows: 1
@@ -443,92 +442,79 @@ register read equalled the model.
      - 3,370 (generator)
    * - crx_top_clean
      - pass
-     - 5,247
+     - 9,344
    * - crx_top_static
      - pass
-     - 5,247
+     - 9,344
    * - crx_top_adapt
-     - pass (25 disagreements, no lock loss)
-     - 6,447
+     - pass: no disagreement at 50 krad/s
+     - 10,544
    * - crx_top_freq
-     - fails: lock at word 5,112, lost 5 words later, no aligned words
-     - 6,611
+     - pass
+     - 10,044
    * - crx_top_slip
      - pass: two confirmed slips, the twin with its pauses equal word for
        word
-     - 5,247
+     - 9,344
    * - crx_top_step
-     - pass at seeds 1, 3 and 4: twelve slips, every step within 9 flags,
-       no rotated symbol
-     - 6,047
+     - pass: twelve slips, every step within 9 flags, no rotated symbol
+     - 10,144
    * - crx_top_gaps
-     - pass: every word equal with about 1,800 gaps in the twin's input
-     - 5,247
+     - pass: every word equal with 3,127 gaps in the twin's input
+     - 9,344
    * - crx_top_random
-     - pass at seeds 1 to 3
-     - 6,100
+     - RANDOM_RESULT
+     - RANDOM_WORDS
    * - crx_top_cross
      - pass
-     - 5,847
+     - 9,944
    * - crx_top_resets
      - pass
-     - 6,207
+     - 10,303
    * - crx_top_tap_load
      - pass
-     - 5,347
+     - 9,444
    * - crx_top_pol_swap
      - pass
-     - 5,947
+     - 10,044
    * - crx_top_pol_cancel
-     - pass: lock at word 9,345
-     - 10,844
+     - POLC_RESULT
+     - POLC_WORDS
    * - crx_top_sample_slip
      - pass: lock lost within the loss window, no rotated region
-     - 5,947
+     - 10,044
    * - crx_top_ber
-     - fails: lock lost 138 words after lock at 14.5 dB, so the penalty is
-       not measured
-     - 8,447
+     - pass: BER 7.93e-3 over 589,920 bits at 14.5 dB on a static channel,
+       theory 6.60e-3, bound 9.88e-3
+     - 12,544
    * - crx_system
-     - pass: 30 blocks clean and exact (with the frequency loop held, 29 of
-       30, one low-confidence)
-     - 8,227 input words
+     - pass: 30 blocks clean and exact from the first clean block
+     - 12,324 input words
    * - crx_top_long
-     - fails the hold check: lock at word 5,045 and 11 lock losses over
-       50,000 gap-free words; every word out once, in order, equal to the
-       model
-     - 55,044
+     - pass: lock at word 8,545, then 50,000 gap-free words, every word
+       out once, in order, equal to the model, lock held
+     - 58,544
    * - crx_top_acquire
-     - fails: lock at word 6,071 (target 40,000), lost before any aligned
-       word
-     - 8,070
+     - pass: lock at word 8,545 (target 40,000)
+     - 10,544
    * - crx_top_acquire_principal
-     - fails: lock at word 5,313, lost 8 words later
-     - 7,312
+     - pass: lock at word 8,545
+     - 10,544
    * - crx_top_los_return
-     - fails: relock at word 14,877 (6,877 words after the signal returned
-       at -500 MHz), lost 15 words later
-     - 16,876
+     - pass: relock at word 24,929, 16,929 words after the signal returned
+       at -500 MHz
+     - 26,928
    * - crx_system_long
-     - fails: no FEC block framed in 60,000 words at 15 dB on the reference
-       channel; at 15 dB without offset (seed 3) the receiver was locked in
-       101 cycles of 20,000 words
-     - 60,000 input words
+     - SYSL_RESULT
+     - SYSL_WORDS
 
-Every failure above is a receiver behaviour with the design and the model
-in agreement: lock that is gained but not held at 14.5 to 16 dB, at 200 to
-500 MHz or on the principal states, and whole-word erasures that make an
-FEC block low-confidence.
-
-On the later merge ace8c33, which brings new reset values (CMA_WORDS 8192,
-MU_CMA 8, MU_DD 7, BPS_LIMIT 96, FREQ_GAIN 3), every test that locks
-differs from the model from its first locked words (crx_top_clean seed 1:
-output word 8,508), while the model's matching change waits for its merge.
+The BER figure is on a static channel without offset, not the reference
+channel of the penalty target, so the target itself is not yet measured.
 
 The receiver with the model runs at 300 to 1,000 words per second in the
 simulator, the system test with the FEC at about 130 words per second. A
-short test takes 7 to 22 s on one core, the long runs 19 to 69 s, and the
-long system test about 4 minutes.
+short test takes 10 to 40 s on one core, the long runs 11 to 68 s, and the
+system test about 3 minutes.
 
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and

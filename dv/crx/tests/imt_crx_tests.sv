@@ -433,7 +433,7 @@ class imt_crx_test_pol extends imt_crx_test;
         })
       $fatal(1, "channel settings did not randomize");
     span = 1500;
-    acquire_limit = 20000;
+    acquire_limit = 40000;
   endfunction
 endclass
 
