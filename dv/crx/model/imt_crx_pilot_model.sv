@@ -319,13 +319,27 @@ class imt_crx_pilot_model;
     int winner;
     both_before = out_locked[0] && out_locked[1];
     for (int p = 0; p < 2; p++) begin
-      if (out_locked[p]) begin
-        generator[p] = advance(generator[p], out_poly[p]);
-        continue;
-      end
       aligned_pilot(p, w + 1, value_i, value_q);
       valid = pilot_valid(value_i, value_q);
       c = corner(value_i, value_q);
+
+      // A waiting output checks its pilot against its generator, and a miss unlocks it
+      if (out_locked[p]) begin
+        predicted = predict(generator[p], out_poly[p]);
+        if (valid && corner_bits(c - out_rot[p]) == predicted) begin
+          generator[p] = shift_in(generator[p], predicted);
+          continue;
+        end
+        out_locked[p] = 0;
+        out_poly[p] = 0;
+        out_rot[p] = 0;
+        generator[p] = 0;
+        for (int h = 0; h < 8; h++) begin
+          check_reg[p][h] = 0;
+          check_taken[p][h] = 0;
+          check_run[p][h] = 0;
+        end
+      end
       winner = -1;
       for (int h = 0; h < 8; h++) begin
         bits = corner_bits(c - (h & 3));
