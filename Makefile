@@ -4,6 +4,8 @@ include tools/tools.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/py/accuracy.mk
+include dv/py/crx_accuracy.mk
+include dv/py/crx_accuracy_rtl.mk
 
 BUILD_DIR ?= $(CURDIR)/build
 export BUILD_DIR
@@ -120,12 +122,13 @@ test:
 long:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --jobs $(JOBS)
 
-PYCHECK_RUNS := pycheck-tables pycheck-encoder pycheck-drop pycheck-margin
+PYCHECK_RUNS := pycheck-tables pycheck-encoder pycheck-drop pycheck-margin \
+                pycheck-crx-prbs pycheck-crx-tables pycheck-crx-llr pycheck-crx-float
 
 .PHONY: $(PYCHECK_RUNS)
 
 pycheck:
-	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin"
+	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin; the receiver's pilot sequences, constant tables, LLR formulas and floating-point model"
 	@mkdir -p $(BUILD_DIR)/pycheck
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(PYCHECK_RUNS)
 
@@ -142,6 +145,18 @@ pycheck-drop:
 
 pycheck-margin:
 	$(PYTHON) dv/py/table_margin.py
+
+pycheck-crx-prbs:
+	$(SIM_RUN) crx_prbs_dump 1 +prbs_dump=$(BUILD_DIR)/pycheck/crx_prbs.txt
+	$(PYTHON) dv/py/check_crx_prbs.py --prbs-dump $(BUILD_DIR)/pycheck/crx_prbs.txt
+
+pycheck-crx-tables:
+	$(PYTHON) dv/py/check_crx_tables.py
+
+pycheck-crx-llr:
+	$(PYTHON) dv/py/check_crx_llr.py
+
+pycheck-crx-float: crx-pycheck
 
 elab:
 	@echo "elab: synthesis reads each whole design"
@@ -160,6 +175,10 @@ elab-one:
 mutants:
 	$(PYTHON) scripts/mutants.py check-lines --table dv/mutants/table.tsv --table dv/mutants/framer_bugs.tsv
 	$(PYTHON) scripts/mutants.py run --table dv/mutants/table.tsv --bugs dv/mutants/framer_bugs.tsv --runner $(MUTANT_RUN) --jobs $(JOBS) --ci
+	$(PYTHON) scripts/mutants.py check-lines --table dv/mutants/crx_table.tsv
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/crx_table.tsv --runner $(MUTANT_RUN) \
+	  --units-file dv/mutants/crx_ci_units.txt --waivers dv/mutants/crx_waivers.txt \
+	  --equivalent dv/mutants/crx_equivalent.txt --jobs $(JOBS) --ci
 
 synth:
 	$(SYNTH_TOP)

@@ -4,6 +4,8 @@
 
 equiv:
 	$(PYTHON) scripts/mutants.py equiv --table dv/mutants/table.tsv --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py equiv --table dv/mutants/crx_table.tsv \
+	  --equivalent dv/mutants/crx_equivalent.txt --jobs $(JOBS)
 
 # Rerun the proofs before the mutants that rely on them, unless the caller has just run them
 # as a step of its own
