@@ -113,7 +113,9 @@ Bits not listed read as zero and are ignored on write.
    * - 0x024
      - ACQ_TIMEOUT
      - RW
-     - 15..0 ACQ_TIMEOUT (16384)
+     - 15..0 ACQ_TIMEOUT (24576). Keep it above 2 CMA_WORDS + 632, so that
+       after a singularity the new CMA phase and a lane search fit before the
+       timeout re-initializes the taps
    * - 0x028
      - ADAPT
      - RW

@@ -68,7 +68,7 @@ module tb_crx_regs;
       W_PHASE: return 32'd96;
       W_PILOT: return {16'd0, 4'd4, 2'd0, 2'd2, 8'd32};
       W_ACQ_WORDS: return {16'd1024, 16'd8192};
-      W_ACQ_TIMEOUT: return 32'd16384;
+      W_ACQ_TIMEOUT: return 32'd24576;
       W_ADAPT: return {16'd13517, 5'd0, 3'd3, 4'd7, 4'd8};
       W_DEMAP: return 32'd16;
       W_TAP_STAGE + 4, W_TAP_STAGE + 31: return 32'd1024;
