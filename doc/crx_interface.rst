@@ -67,7 +67,8 @@ Ports
    * - irq
      - out
      - 1
-     - Level interrupt, the OR of IRQ_STATUS and IRQ_MASK
+     - Level interrupt, set while any IRQ_STATUS bit is set together with its
+       IRQ_MASK bit
    * - crx_in_valid
      - in
      - 1
@@ -228,11 +229,18 @@ Error cases
 Settings and commit
 -------------------
 
-Settings are written into a pending copy and committed at word boundaries:
-a write commits at the first input word whose index is a multiple of
-CRX_COMMIT_WORDS (64) and whose predecessor was accepted after the write's
-access phase. Every unit then processes that word and the following ones
-with the new settings. The exact rule, the commands RESTART and TAP_LOAD,
+Settings are written into a pending copy and committed at word boundaries.
+The committed copy takes the pending copy at the clock edge that ends the
+cycle in which the input unit presents a word whose index is 63 modulo
+CRX_COMMIT_WORDS (64). The input unit presents word w three cycles after the
+port accepted it, so a write completed up to two cycles after the port
+accepted word 64m-1 still commits at word 64m. Every unit then processes
+that word and the following ones with the new settings. While the datapath
+is in reset, and until its first word, the committed copy follows the
+pending copy, so a write made then applies from word 0, except one in the
+last cycle before the input unit presents word 0, which commits at word 64.
+The exact rule, with
+the commit word of every write, the commands RESTART and TAP_LOAD,
 the register map, the counters with their snapshot and the interrupt are in
 the chapter "Receiver registers".
 

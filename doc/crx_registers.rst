@@ -36,7 +36,8 @@ AND-OR of register outputs. Bits 1 and 0 of ``paddr`` are ignored.
      - The selected register as it is in the access cycle, during a read
        access phase without error; zero in every other cycle
    * - irq
-     - A flop holding the OR of IRQ_STATUS and IRQ_MASK of the previous cycle
+     - A flop holding the OR over the bits of IRQ_STATUS AND IRQ_MASK of the
+       previous cycle
 
 A write takes effect at the end of its access cycle, so a read in the next
 transfer returns the new value. An access gets pslverr, and then has no
