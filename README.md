@@ -1,10 +1,14 @@
 # Imatra-TPC 1.0
 
-Imatra-TPC is a 64 Gb/s soft-decision FEC engine for a coherent transponder
-DSP. It encodes, frames and decodes 16,384-bit blocks of an extended-Hamming
-(128,120) x (128,120) product code with three max-log Chase-Pyndiah
-iterations, on a 160-bit bus at 400 MHz, and releases every block at one
-constant latency. The RTL is hand-written Verilog-2005 and the testbenches
+Imatra-TPC holds two blocks of a coherent transponder DSP: the FEC engine
+imt_top, released as version 1.0, and the coherent receiver imt_crx_top that
+produces the FEC's receive input, which is being built and is not released.
+The receiver is described in its own section below.
+
+The FEC is a 64 Gb/s soft-decision engine. It encodes, frames and decodes
+16,384-bit blocks of an extended-Hamming (128,120) x (128,120) product code
+with three max-log Chase-Pyndiah iterations, on a 160-bit bus at 400 MHz,
+and releases every block at one constant latency. The RTL is hand-written Verilog-2005 and the testbenches
 are SystemVerilog.
 
 This is version 1.0. Every feature is built, the full design meets 400 MHz
