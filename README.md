@@ -166,3 +166,67 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
+
+## Coherent receiver (in development)
+
+imt_crx_top is the coherent receiver of one 8.4 GBd dual-polarization 16QAM
+subcarrier, 21 symbols per cycle per polarization at 400 MHz. Its LLR output
+is the FEC's receive input, wired straight across. It is not released: its
+features are built and tested against the reference model, and the targets
+it does not meet yet are in its known issues.
+
+```
+ crx_in (2 x 42 samples) --> input --> 2x2 FIR --> NCO --> phase search --> pilots --> demapper --> crx_out (160 LLRs)
+                              | samples     ^ taps    ^ freq       |               | feedback, events
+                              v             |         |            v               v
+                              +--------> adaptation <-+-------- decisions     acquisition
+ APB3 --> registers, committed settings, counters, irq, tap access
+```
+
+### Features
+
+- Input clipping and saturation count, per-word loss-of-signal power, and a
+  tag on every word.
+- 2x2 butterfly FIR of 9 complex taps at two samples per symbol, 21 outputs
+  per polarization per cycle, adapted by CMA before lock and decision
+  directed after it, with gradients from 4 symbol lanes per word, updates
+  every U words applied D_A (48) words later, tap freeze, host tap load while
+  frozen and Y-from-X re-initialization on a singularity.
+- Carrier frequency loop: fourth-power detector with a serial CORDIC before
+  lock and the phase-search slope after it, held on loss of signal and at
+  low detector magnitude, increment saturating at 1/8 cycle per symbol.
+- Blind phase search of 32 test phases with a three-word window, unwrap and
+  a metric outlier flag.
+- Pilot unit: lane search and whole-symbol alignment per output
+  polarization, self-synchronizing PRBS checkers under every rotation and
+  polynomial, polarization swap and singularity, quadrant tracking with
+  slip confirmation, and erasure of the 20-symbol regions between pilots
+  that no pilot vouches for.
+- Acquisition states CMA, LANE, SYNC and LOCKED with timeouts, loss limit
+  and forced modes.
+- Demapper with a noise estimate over 1,024 data symbols, a table
+  reciprocal, max-log 16QAM LLRs saturated to +-15, pilot removal and erase
+  flags in the FEC's format.
+- Every loop defined in words, so the outputs depend on the word sequence
+  and the commit words of register writes only, never on valid gaps.
+- Constant latency: output word w leaves 31 cycles after input word w+5 is
+  accepted, 36 cycles after word w with gap-free input.
+
+### Ports
+
+| Group | Signals | Notes |
+|---|---|---|
+| Clock and resets | `clk`, `presetn`, `crx_rst_n` | The FEC's 400 MHz clock, register and datapath resets, each synchronized inside |
+| APB3 | `psel`, `penable`, `pwrite`, `paddr[11:0]`, `pwdata[31:0]`, `prdata[31:0]`, `pready`, `pslverr` | Register map in `sw/imt_crx_regs.h` |
+| Interrupt | `irq` | Level, sticky status and mask |
+| Sample in | `crx_in_valid`, `crx_in_x[671:0]`, `crx_in_y[671:0]` | 42 complex 8-bit samples per polarization, no backpressure, gaps allowed |
+| LLR out | `crx_out_valid`, `crx_out_llr[799:0]`, `crx_out_erase[7:0]` | The FEC's `rx_in_valid`, `rx_in_llr` and `rx_in_erase` |
+| Status | `crx_lock` | Acquisition state LOCKED |
+
+The receiver's specification is `doc/crx_interface.rst` (ports, signal
+format, latency, error cases, resets), `doc/crx_registers.rst` and the
+bit-exact unit chapters (`doc/crx_fir.rst`, `crx_nco.rst`, `crx_bps.rst`,
+`crx_pilot.rst`, `crx_acq.rst`, `crx_adapt.rst`, `crx_demap.rst`), with the
+contract between the units in `doc/crx_microarchitecture.rst`, the test plan
+in `doc/crx_verification.rst` and the accuracy runs in
+`doc/crx_accuracy.rst`. Its RTL is `rtl/imt_crx_top.f`.
