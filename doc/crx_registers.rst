@@ -36,7 +36,8 @@ AND-OR of register outputs. Bits 1 and 0 of ``paddr`` are ignored.
      - The selected register as it is in the access cycle, during a read
        access phase without error; zero in every other cycle
    * - irq
-     - A flop holding the OR of IRQ_STATUS and IRQ_MASK of the previous cycle
+     - A flop holding the OR over the bits of IRQ_STATUS AND IRQ_MASK of the
+       previous cycle
 
 A write takes effect at the end of its access cycle, so a read in the next
 transfer returns the new value. An access gets pslverr, and then has no
@@ -93,7 +94,7 @@ Bits not listed read as zero and are ignored on write.
    * - 0x014
      - FREQ_LOOP
      - RW
-     - 3..0 FREQ_GAIN, right shift of the detector term (5), 7..4
+     - 3..0 FREQ_GAIN, right shift of the detector term (3), 7..4
        SLOPE_GAIN, right shift of the slope term (4), 31..16 FD_THRESH,
        detector magnitude below which the loop holds (64)
    * - 0x018
@@ -109,15 +110,17 @@ Bits not listed read as zero and are ignored on write.
    * - 0x020
      - ACQ_WORDS
      - RW
-     - 15..0 CMA_WORDS (4096), 31..16 SYNC_TIMEOUT (1024)
+     - 15..0 CMA_WORDS (8192), 31..16 SYNC_TIMEOUT (1024)
    * - 0x024
      - ACQ_TIMEOUT
      - RW
-     - 15..0 ACQ_TIMEOUT (16384)
+     - 15..0 ACQ_TIMEOUT (24576). Keep it above 2 CMA_WORDS + 632, so that
+       after a singularity the new CMA phase and a lane search fit before the
+       timeout re-initializes the taps
    * - 0x028
      - ADAPT
      - RW
-     - 3..0 MU_CMA (8) and 7..4 MU_DD (11), step exponents of the CMA and
+     - 3..0 MU_CMA (8) and 7..4 MU_DD (7), step exponents of the CMA and
        decision-directed updates (a larger value is a smaller step), 10..8
        U_LOG2 (3), 31..16 CMA_RADIUS (13517, which is 13.2 L^2). A U_LOG2
        written above 4 is stored as 4

@@ -337,14 +337,6 @@ after the first locked word. A test that expects lock runs a set span of
 words after its first locked output word, and places its events relative to
 it.
 
-Tests whose subject is not the frequency loop run on channels without
-frequency offset and hold the loop through FREQ_LOOP = 0xFFFF0045 written
-before word 0 (plusarg ``+freq_loop=ffff0045`` in their ``.args``). With the
-reset settings the receiver loses lock a few words after acquiring on such a
-channel (see Results), which would hide what these tests check. The loop
-itself is tested by crx_top_freq, crx_top_static_loop, crx_top_random_loop,
-the long runs and the system test, which use the reset settings.
-
 .. list-table::
    :header-rows: 1
 
@@ -379,14 +371,8 @@ the long runs and the system test, which use the reset settings.
    * - crx_top_gaps
      - Twin with 25% random gaps, a 50 degree step after lock
      - Every twin word equal to the gap-free word
-   * - crx_top_static_loop
-     - crx_top_static with every register at reset
-     - Lock holds
    * - crx_top_random
-     - A drawn scenario without frequency offset, loop held
-     - Common checks; lock not required
-   * - crx_top_random_loop
-     - A drawn scenario with the reset settings
+     - A drawn scenario
      - Common checks; lock not required
    * - crx_top_cross
      - Three crossings of a setting write, a forced slip and a loss of
@@ -413,7 +399,9 @@ the long runs and the system test, which use the reset settings.
      - BER bound
    * - crx_top_acquire, crx_top_acquire_principal
      - 16 dB, 200 kHz, DGD 30 ps, offset within +-500 MHz, random state or
-       the principal states with a random sampling phase (design review RX4)
+       the principal states with a random sampling phase, or the one that
+       ``+phase_msym=N`` gives in thousandths of a symbol (design review
+       RX4)
      - Lock within 40,000 words; long run
    * - crx_top_los_return
      - 8,000 words of loss of signal, then the signal at -500 MHz (design
@@ -435,9 +423,12 @@ the long runs and the system test, which use the reset settings.
 Results
 -------
 
-Measured on the integrated receiver at the merge 0999624 with the
-simulator, seed 1, one run at a time on a shared two-core machine, with the
-``.args`` of each test. Words are input words compared with the model.
+Measured on the integrated receiver at the merge 99665d3 with the
+simulator, seed 1, two runs at a time on a shared two-core machine, with the
+``.args`` of each test, so with every register at its reset value but for
+CMA_WORDS where a test sets it. Words are output words compared with the
+model. In every run the latency was 30 cycles and every output word and
+register read equalled the model.
 
 .. list-table::
    :header-rows: 1
@@ -445,124 +436,99 @@ simulator, seed 1, one run at a time on a shared two-core machine, with the
    * - Test
      - Result
      - Words
-     - Time (s)
    * - crx_channel
      - pass
-     - 3,370
-     - 0.5
+     - 3,370 (generator)
    * - crx_top_clean
      - pass
      - 5,247
-     - 8.4
    * - crx_top_static
      - pass
      - 5,247
-     - 7.5
-   * - crx_top_static_loop
-     - fails: lock lost 9 words after the first locked word (4 pilot
-       disagreements) with the frequency loop running
-     - 5,257
-     - 9.5
    * - crx_top_adapt
-     - fails: lock lost 325 words after lock (7 disagreements) at 50 krad/s
+     - pass (25 disagreements, no lock loss)
      - 6,447
-     - 11.1
    * - crx_top_freq
-     - fails: lock lost 7 words after lock at 200 MHz
-     - 5,972
-     - 10.8
+     - fails: lock at word 5,112, lost 5 words later, no aligned words
+     - 6,611
    * - crx_top_slip
-     - pass: one confirmed slip, the twin with the pause equal word for word
-       (before the quarter turn was added)
+     - pass: two confirmed slips, the twin with its pauses equal word for
+       word
      - 5,247
-     - 14.5
    * - crx_top_step
-     - pass (seeds 1 and 2; seeds 3 and 4 failed on the merge before the
-       phase search's outlier floor and were not rerun)
+     - pass at seeds 1, 3 and 4: twelve slips, every step within 9 flags,
+       no rotated symbol
      - 6,047
-     - 11.9
    * - crx_top_gaps
-     - pass: 5,247 words equal with 1,778 gaps in the twin's input
+     - pass: every word equal with about 1,800 gaps in the twin's input
      - 5,247
-     - 22.1
    * - crx_top_random
-     - pass (seeds 1 to 3; seed 2 locked for 1,160 words with its events)
+     - pass at seeds 1 to 3
      - 6,100
-     - 13.3
-   * - crx_top_random_loop
+   * - crx_top_cross
      - pass
-     - 6,100
-     - 12.3
+     - 5,847
    * - crx_top_resets
-     - fails: the input unit's a_in_latency assertion at crx_rst_n under
-       traffic, and WORDS_OUT (the model counts the 27 words dropped in
-       flight; fixed in the model's branch, not yet merged)
+     - pass
      - 6,207
-     - 15.6
    * - crx_top_tap_load
      - pass
      - 5,347
-     - 13.8
    * - crx_top_pol_swap
      - pass
      - 5,947
-     - 12.2
    * - crx_top_pol_cancel
-     - fails: lock at word 9,251, lost 26 words later
-     - 10,750
-     - 13.7
+     - pass: lock at word 9,345
+     - 10,844
    * - crx_top_sample_slip
-     - pass: lock lost 31 words after the slip, no rotated region (on the
-       merge before 0999624)
-     - 5,939
-     - 8.9
-   * - crx_top_cross
-     - pass (on the merge before 0999624)
-     - 5,839
-     - 19.7
+     - pass: lock lost within the loss window, no rotated region
+     - 5,947
    * - crx_top_ber
-     - fails: lock lost at 14.5 dB (on the merge before 0999624)
-     - 8,439
-     - 13.0
-   * - crx_top_long
-     - pass: lock at word 5,273 on the reference channel with the reset
-       settings, then 50,000 gap-free words, every word equal to the model,
-       lock held
-     - 55,272
-     - 51
-   * - crx_top_acquire
-     - fails: lock at word 6,403 within the 40,000-word target, lost 18
-       words later
-     - 8,402
-     - 22
-   * - crx_top_acquire_principal
-     - pass: lock at word 5,255 (on the merge before 0999624)
-     - 7,254
-     - 22
-   * - crx_top_los_return
-     - pass: relock 6,008 words after the signal returned at -500 MHz (on
-       the merge before 0999624)
-     - 16,007
-     - 17
+     - fails: lock lost 138 words after lock at 14.5 dB, so the penalty is
+       not measured
+     - 8,447
    * - crx_system
-     - pass: 30 blocks clean and exact from the first clean block
-     - 8,227
-     - about 110
+     - pass: 30 blocks clean and exact (with the frequency loop held, 29 of
+       30, one low-confidence)
+     - 8,227 input words
+   * - crx_top_long
+     - fails the hold check: lock at word 5,045 and 11 lock losses over
+       50,000 gap-free words; every word out once, in order, equal to the
+       model
+     - 55,044
+   * - crx_top_acquire
+     - fails: lock at word 6,071 (target 40,000), lost before any aligned
+       word
+     - 8,070
+   * - crx_top_acquire_principal
+     - fails: lock at word 5,313, lost 8 words later
+     - 7,312
+   * - crx_top_los_return
+     - fails: relock at word 14,877 (6,877 words after the signal returned
+       at -500 MHz), lost 15 words later
+     - 16,876
+   * - crx_system_long
+     - fails: no FEC block framed in 60,000 words at 15 dB on the reference
+       channel; at 15 dB without offset (seed 3) the receiver was locked in
+       101 cycles of 20,000 words
+     - 60,000 input words
 
-In every run the latency was 30 cycles and every output word and register
-equalled the model, except the counters of crx_top_resets.
+Every failure above is a receiver behaviour with the design and the model
+in agreement: lock that is gained but not held at 14.5 to 16 dB, at 200 to
+500 MHz or on the principal states, and whole-word erasures that make an
+FEC block low-confidence.
 
-On the later merge 6520c76 the design and the model differ from the first
-locked words on (crx_top_clean seed 1: output word 4,416, and NOISE by one
-step), so every test that locks fails there until that is settled. On that
-merge crx_top_static_loop holds lock, crx_top_step seed 3 keeps every step
-within 9 flags, and the counters of crx_top_resets equal the model's, while
-the input unit's a_in_latency assertion still fires at its datapath reset. The receiver with
-the model runs at 500 to 1,000 words per second in the simulator, and the
-system test with the FEC at about 75 words per second. The system test's
-long entry (200 blocks on the reference channel at 15 dB) has not been run.
+On the later merge ace8c33, which brings new reset values (CMA_WORDS 8192,
+MU_CMA 8, MU_DD 7, BPS_LIMIT 96, FREQ_GAIN 3), every test that locks
+differs from the model from its first locked words (crx_top_clean seed 1:
+output word 8,508), while the model's matching change waits for its merge.
+
+The receiver with the model runs at 300 to 1,000 words per second in the
+simulator, the system test with the FEC at about 130 words per second. A
+short test takes 7 to 22 s on one core, the long runs 19 to 69 s, and the
+long system test about 4 minutes.
+
 Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
-ran crx_top_static at about 2,500 words per second, every word equal to the
-model. A sampling phase for the acquisition runs can be set with
-``+phase_msym=N`` (thousandths of a symbol).
+ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
+second), passing with every word equal to the model.

@@ -26,14 +26,15 @@ module imt_crx_bps (
   localparam integer SYMS = CRX_SYMS;
   localparam integer SYM_W = CRX_SYM_W;
   localparam integer IN_W = CRX_BPS_IN_W;
-  localparam integer RED_W = SYMS * 2 * IN_W;
+  localparam integer ODD = CRX_BPS_ODD;
+  localparam integer MULT_W = CRX_BPS_MULT_W;
+  localparam integer RED_W = SYMS * 2 * ODD * MULT_W;
+  localparam [4*CRX_BPS_ODD-1:0] ODD_FACTOR = {4'd15, 4'd13, 4'd11, 4'd9, 4'd7, 4'd5, 4'd3, 4'd1};
   localparam integer BUS_W = CRX_SYM_BUS_W;
   localparam integer TAG_W = CRX_TAG_W;
   localparam integer FLAG_W = CRX_WFLAG_W;
   localparam integer IDX_W = CRX_BPS_IDX_W;
   localparam integer SUMS_W = CRX_BPS_PHASES * CRX_BPS_WORD_W;
-  // Each copy of the metric input feeds four of the test phases, to limit the fanout
-  localparam integer COPIES = 8;
 
   // Reduce one part to a quarter, rounding half away from zero
   function [IN_W-1:0] reduce;
@@ -57,19 +58,19 @@ module imt_crx_bps (
   reg                  bps_valid_s7;
   reg     [       9:8] bps_valid_q;
   reg                  bps_valid_s10;
-  reg     [ RED_W-1:0] bps_red_x_s1          [0:COPIES-1];
-  reg     [ RED_W-1:0] bps_red_y_s1          [0:COPIES-1];
-  reg     [ BUS_W-1:0] bps_x_q               [       1:7];
-  reg     [ BUS_W-1:0] bps_y_q               [       1:7];
-  reg     [ TAG_W-1:0] bps_tag_q             [      1:10];
-  reg     [FLAG_W-1:0] bps_flags_q           [      1:10];
+  reg     [ RED_W-1:0] bps_red_x_s1;
+  reg     [ RED_W-1:0] bps_red_y_s1;
+  reg     [ BUS_W-1:0] bps_x_q               [ 1:7];
+  reg     [ BUS_W-1:0] bps_y_q               [ 1:7];
+  reg     [ TAG_W-1:0] bps_tag_q             [1:10];
+  reg     [FLAG_W-1:0] bps_flags_q           [1:10];
   reg     [ BUS_W-1:0] bps_x_hold_q;
   reg     [ BUS_W-1:0] bps_y_hold_q;
   reg     [ TAG_W-1:0] bps_tag_hold_q;
   reg     [FLAG_W-1:0] bps_flags_hold_q;
   reg                  bps_held_q;
-  reg     [ IDX_W-1:0] bps_u_x_q             [      8:10];
-  reg     [ IDX_W-1:0] bps_u_y_q             [      8:10];
+  reg     [ IDX_W-1:0] bps_u_x_q             [8:10];
+  reg     [ IDX_W-1:0] bps_u_y_q             [8:10];
   reg     [      10:9] bps_outlier_x_q;
   reg     [      10:9] bps_outlier_y_q;
   wire                 bps_release_s4;
@@ -79,12 +80,12 @@ module imt_crx_bps (
   wire    [ IDX_W-1:0] bps_u_y_s7;
   wire                 bps_outlier_x_s8;
   wire                 bps_outlier_y_s8;
-  wire                 bps_interval_start_s7;
-  wire                 bps_interval_end_s7;
+  wire                 bps_interval_start_s6;
+  wire                 bps_interval_end_s6;
 
   integer              sym;
   integer              stage;
-  integer              copy;
+  integer              odd;
 
   // Valid pipeline; the word in stage 4 releases the held word
   assign bps_release_s4 = bps_valid_s4 && bps_held_q;
@@ -115,17 +116,25 @@ module imt_crx_bps (
     end
   end
 
-  // Input stage with the reduced metric input
+  // Input stage with the odd multiples 1..15 of the reduced metric input, so that every test
+  // rotation is a short sum of them
   always @(posedge clk) begin
     if (nco_valid) begin
       bps_x_q[1]     <= nco_x;
       bps_y_q[1]     <= nco_y;
       bps_tag_q[1]   <= nco_tag;
       bps_flags_q[1] <= nco_flags;
-      for (copy = 0; copy < COPIES; copy = copy + 1) begin
-        for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin
-          bps_red_x_s1[copy][sym*IN_W+:IN_W] <= reduce(nco_x[sym*SYM_W+:SYM_W]);
-          bps_red_y_s1[copy][sym*IN_W+:IN_W] <= reduce(nco_y[sym*SYM_W+:SYM_W]);
+      for (sym = 0; sym < 2 * SYMS; sym = sym + 1) begin : multiples
+        reg signed [IN_W-1:0] part_x, part_y;
+        part_x = reduce(nco_x[sym*SYM_W+:SYM_W]);
+        part_y = reduce(nco_y[sym*SYM_W+:SYM_W]);
+        for (odd = 0; odd < ODD; odd = odd + 1) begin
+          bps_red_x_s1[(sym*ODD+odd)*MULT_W+:MULT_W] <= part_x * $signed(
+              {1'b0, ODD_FACTOR[odd*4+:4]}
+          );
+          bps_red_y_s1[(sym*ODD+odd)*MULT_W+:MULT_W] <= part_y * $signed(
+              {1'b0, ODD_FACTOR[odd*4+:4]}
+          );
         end
       end
     end
@@ -207,23 +216,14 @@ module imt_crx_bps (
     end
   end
 
-  assign bps_interval_start_s7 = bps_tag_q[7][5:0] == 6'd0;
-  assign bps_interval_end_s7   = bps_tag_q[7][5:0] == 6'd63;
+  assign bps_interval_start_s6 = bps_tag_q[6][5:0] == 6'd0;
+  assign bps_interval_end_s6   = bps_tag_q[6][5:0] == 6'd63;
 
   // Metrics of both polarizations
   imt_crx_bps_metric u_metric_x (
       .clk(clk),
       .valid_s1(bps_valid_s1),
-      .reduced_s1({
-        bps_red_x_s1[7],
-        bps_red_x_s1[6],
-        bps_red_x_s1[5],
-        bps_red_x_s1[4],
-        bps_red_x_s1[3],
-        bps_red_x_s1[2],
-        bps_red_x_s1[1],
-        bps_red_x_s1[0]
-      }),
+      .reduced_s1(bps_red_x_s1),
       .valid_s2(bps_valid_s2),
       .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_x_s4)
@@ -232,16 +232,7 @@ module imt_crx_bps (
   imt_crx_bps_metric u_metric_y (
       .clk(clk),
       .valid_s1(bps_valid_s1),
-      .reduced_s1({
-        bps_red_y_s1[7],
-        bps_red_y_s1[6],
-        bps_red_y_s1[5],
-        bps_red_y_s1[4],
-        bps_red_y_s1[3],
-        bps_red_y_s1[2],
-        bps_red_y_s1[1],
-        bps_red_y_s1[0]
-      }),
+      .reduced_s1(bps_red_y_s1),
       .valid_s2(bps_valid_s2),
       .valid_s3(bps_valid_s3),
       .word_sum_s4(bps_sum_y_s4)
@@ -258,8 +249,8 @@ module imt_crx_bps (
       .valid_s5         (bps_valid_s5),
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
-      .interval_start_s7(bps_interval_start_s7),
-      .interval_end_s7  (bps_interval_end_s7),
+      .interval_start_s6(bps_interval_start_s6),
+      .interval_end_s6  (bps_interval_end_s6),
       .u_s7             (bps_u_x_s7),
       .outlier_s8       (bps_outlier_x_s8)
   );
@@ -274,8 +265,8 @@ module imt_crx_bps (
       .valid_s5         (bps_valid_s5),
       .valid_s6         (bps_valid_s6),
       .valid_s7         (bps_valid_s7),
-      .interval_start_s7(bps_interval_start_s7),
-      .interval_end_s7  (bps_interval_end_s7),
+      .interval_start_s6(bps_interval_start_s6),
+      .interval_end_s6  (bps_interval_end_s6),
       .u_s7             (bps_u_y_s7),
       .outlier_s8       (bps_outlier_y_s8)
   );

@@ -116,6 +116,7 @@ module tb_crx_nco;
 
   longint  base;
   longint  freq;
+  int      last_reload;
   int      word_index;
   expect_t expected[$];
 
@@ -144,6 +145,7 @@ module tb_crx_nco;
   int     reloads = 0;
   int     limit_hits = 0;
   int     slope_words = 0;
+  int     slope_only = 0;
   longint cycle = 0;
 
   function automatic longint round_away_real(real value);
@@ -257,10 +259,13 @@ module tb_crx_nco;
   function automatic longint freq_of_word(int w, longint previous);
     int m;
     longint angle, magnitude, step_det, step_slope, slope;
+    bit locked_all;
+    int gain_now;
     settings_t cfg;
     if (w % 64 != 0) return previous;
     m = w / 64;
     if (w == 0 || reload_at.exists(w)) begin
+      last_reload = m;
       if (w != 0) begin
         discard[m-2] = 1'b1;
         discard[m-1] = 1'b1;
@@ -281,7 +286,16 @@ module tb_crx_nco;
       return previous;
     end
     slope = slope_sum(m - 2, 1'b0) + slope_sum(m - 2, 1'b1);
-    step_det = rnd(angle, cfg.gain);
+    // Full gain for the first 32 intervals after a reload, a quarter of it later
+    gain_now = (m - 1 - last_reload <= 32) ? cfg.gain : (cfg.gain + 2 > 15 ? 15 : cfg.gain + 2);
+    step_det = rnd(angle, gain_now);
+    // An interval released wholly in lock steers by its slope alone
+    locked_all = 1'b1;
+    for (int w = 64 * (m - 2); w < 64 * (m - 2) + 64; w++) if (!locked_of[w]) locked_all = 1'b0;
+    if (locked_all) begin
+      step_det = 0;
+      slope_only++;
+    end
     step_slope = rnd(128 * slope, cfg.slope_gain);
     updates++;
     if (previous + step_det + step_slope > LIMIT || previous + step_det + step_slope < -LIMIT) limit_hits++;
@@ -568,6 +582,7 @@ module tb_crx_nco;
     next_settings = first;
     base = 0;
     freq = 0;
+    last_reload = 0;
     word_index = 0;
     u_x_walk = 0;
     u_y_walk = 0;
@@ -701,13 +716,13 @@ module tb_crx_nco;
     send_words(64 * 10);
     settle();
 
-    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d",
-             checks, errors, updates, holds_los, holds_magnitude, reloads, limit_hits, slope_words);
+    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d, slope-only updates %0d",
+             checks, errors, updates, holds_los, holds_magnitude, reloads, limit_hits, slope_words, slope_only);
     if (checks < MIN_CHECKS) begin
       $error("only %0d checks ran, at least %0d needed", checks, MIN_CHECKS);
       errors++;
     end
-    if (updates < 20 || holds_los == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0) begin
+    if (updates < 20 || holds_los == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0 || slope_only == 0) begin
       $error("a required case was not reached");
       errors++;
     end
