@@ -69,7 +69,7 @@ class imt_crx_acq_model;
 
     // Counts including this release
     if (!(state == CRX_ST_CMA && flags[CRX_WFLAG_LOS])) state_count = bump(state_count);
-    if (state != CRX_ST_LOCKED) acq_count = bump(acq_count);
+    if (state != CRX_ST_LOCKED && !flags[CRX_WFLAG_LOS]) acq_count = bump(acq_count);
     if (state == CRX_ST_LOCKED) loss_window = {loss_window[62:0], disagree || slip};
     cma_words = copy.cma_words == 0 ? 1 : copy.cma_words;
 
@@ -82,7 +82,8 @@ class imt_crx_acq_model;
       freq_reload = 1;
     end else if (copy.hold_cma) begin
       next = CRX_ST_CMA;
-    end else if (state != CRX_ST_LOCKED && copy.acq_timeout != 0 && acq_count >= copy.acq_timeout) begin
+    end else if (state != CRX_ST_LOCKED && !flags[CRX_WFLAG_LOS] && copy.acq_timeout != 0 &&
+                 acq_count >= copy.acq_timeout) begin
       next = CRX_ST_CMA;
       reinit_all = 1;
       freq_reload = 1;
