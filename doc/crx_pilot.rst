@@ -252,7 +252,11 @@ An output locks when one of its checkers reaches a run of CRX_SYNC_PILOTS
 output stops its checkers and keeps the winning P and r and a generator
 state G, equal to that checker's R. From then on G advances by its own
 predictions at every release. The output that locked first waits in this
-way for the other.
+way for the other, and keeps checking its pilots while it waits: at every
+SYNC release its pilot, turned back by r, must be valid and its bits must
+equal the prediction of G. On a miss the output unlocks, and its checkers
+start again with that pilot as their first. A miss at the release at which
+the other output locks therefore prevents the sync.
 
 At the release at which both outputs are locked for the first time:
 
@@ -455,6 +459,9 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - timeouts
      - Random pilots on X: hold at the start, sync timeouts and one
        acquisition timeout
+   * - wait_step
+     - A quarter-turn step on X while X waits locked for Y: X unlocks and
+       locks again in the new quadrant before the sync
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
    * - random0, random1

@@ -78,7 +78,13 @@ module imt_crx_pilot_sync (
       {gen[5] ^ gen[6], gen[4] ^ gen[5]};
   wire lock_hit = sync_run && !locked && |chk_hit;
 
-  assign locked_next = locked || lock_hit;
+  // Keep checking a locked output while it waits for the other, and drop its
+  // lock on a miss, so that a step during the wait cannot reach the tracker
+  wire [1:0] held_corner = pilot_corner - hyp[1:0];
+  wire [1:0] held_bits = {held_corner[0] ^ held_corner[1], held_corner[1]};
+  wire held_miss = locked && (!pilot_ok || held_bits != gen_pred);
+
+  assign locked_next = (locked && !held_miss) || lock_hit;
   assign lock_poly   = locked ? hyp[2] : hit_hyp[2];
   assign lock_rot    = locked ? hyp[1:0] : hit_hyp[1:0];
   assign lock_pred   = locked ? gen_pred : chk_pred[hit_hyp];
@@ -97,6 +103,10 @@ module imt_crx_pilot_sync (
       locked <= 1'b1;
       hyp    <= {lock_poly, lock_rot};
       gen    <= lock_gen;
+    end else if (sync_run && held_miss) begin
+      locked <= 1'b0;
+      hyp    <= {PIL_HYP_W{1'b0}};
+      gen    <= {CRX_PRBS_W{1'b0}};
     end
   end
 

@@ -1224,6 +1224,21 @@ module tb_crx_pilot;
     check(m_n_sync_timeout >= 2 && m_n_reinit_all == 1, $sformatf(
           "timeouts: %0d sync timeouts and %0d acquisition timeouts", m_n_sync_timeout, m_n_reinit_all));
 
+    // A step on X while it waits locked for Y: X must unlock and lock again
+    defaults();
+    sc_words = 700;
+    sc_lane = 5;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    for (int k = 326; k <= 329; k++) ch_corrupt[1][raw_pilot(1, k)] = 1;
+    for (int n = SYMS * 338 + 10; n < MAX_SYMS; n++) ch_quad[0][n] = (ch_quad[0][n] + 1) % 4;
+    run("wait_step");
+    check(n_lock_gain == 1 && n_lock_loss == 0, "wait_step: one lock, kept");
+    check(first_locked > 338, $sformatf("wait_step: lock at %0d, after the step", first_locked));
+    check(n_slip_seen == 0 && n_dis_seen == 0, "wait_step: no event after lock");
+    check(n_unerased_wrong == 0 && n_checked_syms > 0, "wait_step: no wrong unerased symbol");
+
     // Lanes three symbols apart fail the search
     defaults();
     sc_words = 700;
