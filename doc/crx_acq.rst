@@ -102,7 +102,8 @@ Counters
        releases in CMA whose word has ``CRX_WFLAG_LOS`` set
      - On every change of state, on an acquisition timeout and on restart
    * - Acquisition count
-     - Releases made while not LOCKED, this one included
+     - Releases made while not LOCKED, this one included, except releases
+       whose word has ``CRX_WFLAG_LOS`` set
      - On entering LOCKED, on an acquisition timeout and on restart
    * - Loss window
      - Event words among the last 64 (CRX_LOSS_WINDOW) LOCKED releases
@@ -135,7 +136,8 @@ including the current release. The first that applies sets the next state.
      - ``cfg_hold_cma``
      - CMA
    * - Acquisition timeout
-     - Not LOCKED, timeout nonzero, acquisition count >= timeout
+     - Not LOCKED, ``pil_ev_flags`` without ``CRX_WFLAG_LOS``, timeout
+       nonzero, acquisition count >= timeout
      - CMA, ``acq_reinit_all``, ``acq_freq_reload``
    * - Loss of signal
      - LOCKED and ``pil_ev_flags`` has ``CRX_WFLAG_LOS``

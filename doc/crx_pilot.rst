@@ -462,6 +462,9 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - wait_step
      - A quarter-turn step on X while X waits locked for Y: X unlocks and
        locks again in the new quadrant before the sync
+   * - los_start
+     - 300 loss-of-signal words from reset with ACQ_TIMEOUT 400: lock at its
+       exact word without an acquisition timeout
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
    * - random0, random1

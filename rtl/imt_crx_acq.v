@@ -104,11 +104,12 @@ module imt_crx_acq (
   wire loss_hit_cfg = loss_event ? loss_event_cfg : loss_keep_cfg;
   wire loss_hit_local = loss_event ? loss_event_local : loss_keep_local;
 
-  // CMA needs signal, so a loss-of-signal word neither counts in CMA nor ends it
+  // Acquisition needs signal, so a loss-of-signal word neither counts toward
+  // CMA_WORDS or ACQ_TIMEOUT nor ends CMA or the acquisition
   wire los_word = pil_ev_flags[CRX_WFLAG_LOS];
 
   // Rules in their order
-  wire rule_timeout = !st_locked && (cfg_take ? timeout_cfg : timeout_local);
+  wire rule_timeout = !st_locked && !los_word && (cfg_take ? timeout_cfg : timeout_local);
   wire rule_los = st_locked && los_word;
   wire rule_loss = st_locked && (cfg_take ? loss_hit_cfg : loss_hit_local);
   wire rule_cma = st_cma && !los_word && (cfg_take ? cma_cfg : cma_local);
@@ -174,7 +175,7 @@ module imt_crx_acq (
       // A LOCKED release holds the count at 0, the same as a clear on entering LOCKED
       if (restart || hold || reinit_all_next || st_locked) begin
         acq_cnt <= {CNT_W{1'b0}};
-      end else begin
+      end else if (!los_word) begin
         acq_cnt <= acq_cnt_inc;
       end
 

@@ -792,7 +792,8 @@ module tb_crx_pilot;
       reinit_all = 1;
     end else if (m_hold) begin
       next = CRX_ST_CMA;
-    end else if (m_state != CRX_ST_LOCKED && m_acq_timeout != 0 && ac_inc >= m_acq_timeout) begin
+    end else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS] && m_acq_timeout != 0
+                 && ac_inc >= m_acq_timeout) begin
       next = CRX_ST_CMA;
       reinit_all = 1;
       timeout = 1;
@@ -820,7 +821,7 @@ module tb_crx_pilot;
     if (restart || m_hold || timeout || change) m_state_cnt = 0;
     else if (!(m_state == CRX_ST_CMA && a_ev_flags[CRX_WFLAG_LOS])) m_state_cnt = sc_inc;
     if (restart || m_hold || timeout || enter_locked) m_acq_cnt = 0;
-    else if (m_state != CRX_ST_LOCKED) m_acq_cnt = ac_inc;
+    else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS]) m_acq_cnt = ac_inc;
     if (enter_locked) begin
       m_win.delete();
       m_win_cnt = 0;
@@ -1238,6 +1239,22 @@ module tb_crx_pilot;
     check(first_locked > 338, $sformatf("wait_step: lock at %0d, after the step", first_locked));
     check(n_slip_seen == 0 && n_dis_seen == 0, "wait_step: no event after lock");
     check(n_unerased_wrong == 0 && n_checked_syms > 0, "wait_step: no wrong unerased symbol");
+
+    // Loss of signal from reset: neither the CMA words nor the acquisition
+    // timeout count it, so the acquisition ends in lock without a timeout
+    defaults();
+    sc_words = 760;
+    sc_lane = 9;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    cfg_acq_timeout = 16'd400;
+    build_tx(sc_lane);
+    for (int w = 0; w < 300; w++) word_flags[w] = 2'b01;
+    run("los_start");
+    check(m_n_reinit_all == 0 && n_lock_gain == 1, $sformatf(
+          "los_start: lock without an acquisition timeout (%0d timeouts)", m_n_reinit_all));
+    check(first_locked == 300 + int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS,
+          $sformatf("los_start: first LOCKED release %0d", first_locked));
 
     // Lanes three symbols apart fail the search
     defaults();
