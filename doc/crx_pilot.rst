@@ -90,7 +90,7 @@ Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
 to the acquisition state closes within one cycle. Synthesis of the pilot
 unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, leaves 154 ps of slack on it.
+layout, leaves 171 ps of slack on it.
 
 .. list-table::
    :header-rows: 1
