@@ -112,12 +112,13 @@ with the simulator at seed 1.
        not only on words. With LLR_GAIN 32 committed for words 64n onwards
        and presetn in the cycle that accepts word 64n+20, gap-free input
        gives words 64n to 64n+63 LLR_GAIN 16 (the demapper copies after the
-       reset), while a 20-cycle gap after word 64n+10 gives them 32. A tap
-       load committed at 64n with presetn in cycle a+30 (a the acceptance of
-       word 64n, the adaptation's copy in cycle a+29) loads the reset staging
-       values, the identity taps, at word 64n+46, although the adaptation
-       chapter says that cfg_tap_values still holds the value of the same
-       commit then.
+       reset), while a 20-cycle gap after word 64n+10 gives them 32, against
+       the interface chapter's rule that valid gaps never change an output
+       value. A tap load committed at 64n with presetn in cycle a+30 (a the
+       acceptance of word 64n, the adaptation's copy in cycle a+29) loads
+       the reset staging values, the identity taps, at word 64n+46, although
+       the adaptation chapter says that cfg_tap_values still holds the value
+       of the same commit then.
      - Medium
      - presetn resets the pending copy and leaves the committed copy to take
        it at the next commit edge, so every unit changes settings at one
