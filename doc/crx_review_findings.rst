@@ -55,8 +55,10 @@ with the simulator at seed 1.
      - High
      - The model's pilot validity, detector shift and CMA count follow the
        chapters. With these three changes made in a copy of the model,
-       ``crx_top_static``, ``crx_top_freq`` and ``crx_top_los_return``
-       seed 1 pass with no mismatched word.
+       ``crx_top_static``, ``crx_top_freq``, ``crx_top_los_return``,
+       ``crx_top_cross``, ``crx_top_gaps``, ``crx_top_resets`` and
+       ``crx_top_sample_slip`` seed 1 and ``crx_top_step`` seeds 2 and 5
+       pass with no mismatched word.
      - The whole top-level suite rerun on the merge that carries the model
        fix, every word and register read equal to the model
    * - RX11
