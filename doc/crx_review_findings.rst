@@ -83,7 +83,9 @@ with the simulator at seed 1.
        of CMA_WORDS, SYNC_TIMEOUT and ACQ_TIMEOUT, and the initial taps
        giving the singular outputs again after a full re-initialization:
        singularity at the release of word 8,507, acquisition timeout at
-       16,383, a second singularity at 24,891, no lock in 26,000 words. A
+       16,383, a second singularity at 24,891, no lock in 26,000 words, and
+       the testbench's own reading of the acquisition rules equal to the
+       RTL at every release. A
        top-level acquisition at a polarization state that makes CMA
        singular is also needed, since no top-level test reaches a
        singularity
