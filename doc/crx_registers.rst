@@ -36,7 +36,8 @@ AND-OR of register outputs. Bits 1 and 0 of ``paddr`` are ignored.
      - The selected register as it is in the access cycle, during a read
        access phase without error; zero in every other cycle
    * - irq
-     - A flop holding the OR of IRQ_STATUS and IRQ_MASK of the previous cycle
+     - A flop holding the OR over the bits of IRQ_STATUS AND IRQ_MASK of the
+       previous cycle
 
 A write takes effect at the end of its access cycle, so a read in the next
 transfer returns the new value. An access gets pslverr, and then has no
@@ -113,7 +114,9 @@ Bits not listed read as zero and are ignored on write.
    * - 0x024
      - ACQ_TIMEOUT
      - RW
-     - 15..0 ACQ_TIMEOUT (16384)
+     - 15..0 ACQ_TIMEOUT (24576). Keep it above 2 CMA_WORDS + 632, so that
+       after a singularity the new CMA phase and a lane search fit before the
+       timeout re-initializes the taps
    * - 0x028
      - ADAPT
      - RW

@@ -55,8 +55,10 @@ with the simulator at seed 1.
      - High
      - The model's pilot validity, detector shift and CMA count follow the
        chapters. With these three changes made in a copy of the model,
-       ``crx_top_static``, ``crx_top_freq`` and ``crx_top_los_return``
-       seed 1 pass with no mismatched word.
+       ``crx_top_static``, ``crx_top_freq``, ``crx_top_los_return``,
+       ``crx_top_cross``, ``crx_top_gaps``, ``crx_top_resets`` and
+       ``crx_top_sample_slip`` seed 1 and ``crx_top_step`` seeds 2 and 5
+       pass with no mismatched word.
      - The whole top-level suite rerun on the merge that carries the model
        fix, every word and register read equal to the model
    * - RX11
@@ -81,7 +83,9 @@ with the simulator at seed 1.
        of CMA_WORDS, SYNC_TIMEOUT and ACQ_TIMEOUT, and the initial taps
        giving the singular outputs again after a full re-initialization:
        singularity at the release of word 8,507, acquisition timeout at
-       16,383, a second singularity at 24,891, no lock in 26,000 words. A
+       16,383, a second singularity at 24,891, no lock in 26,000 words, and
+       the testbench's own reading of the acquisition rules equal to the
+       RTL at every release. A
        top-level acquisition at a polarization state that makes CMA
        singular is also needed, since no top-level test reaches a
        singularity
@@ -112,12 +116,13 @@ with the simulator at seed 1.
        not only on words. With LLR_GAIN 32 committed for words 64n onwards
        and presetn in the cycle that accepts word 64n+20, gap-free input
        gives words 64n to 64n+63 LLR_GAIN 16 (the demapper copies after the
-       reset), while a 20-cycle gap after word 64n+10 gives them 32. A tap
-       load committed at 64n with presetn in cycle a+30 (a the acceptance of
-       word 64n, the adaptation's copy in cycle a+29) loads the reset staging
-       values, the identity taps, at word 64n+46, although the adaptation
-       chapter says that cfg_tap_values still holds the value of the same
-       commit then.
+       reset), while a 20-cycle gap after word 64n+10 gives them 32, against
+       the interface chapter's rule that valid gaps never change an output
+       value. A tap load committed at 64n with presetn in cycle a+30 (a the
+       acceptance of word 64n, the adaptation's copy in cycle a+29) loads
+       the reset staging values, the identity taps, at word 64n+46, although
+       the adaptation chapter says that cfg_tap_values still holds the value
+       of the same commit then.
      - Medium
      - presetn resets the pending copy and leaves the committed copy to take
        it at the next commit edge, so every unit changes settings at one

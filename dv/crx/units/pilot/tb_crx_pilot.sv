@@ -792,7 +792,8 @@ module tb_crx_pilot;
       reinit_all = 1;
     end else if (m_hold) begin
       next = CRX_ST_CMA;
-    end else if (m_state != CRX_ST_LOCKED && m_acq_timeout != 0 && ac_inc >= m_acq_timeout) begin
+    end else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS] && m_acq_timeout != 0
+                 && ac_inc >= m_acq_timeout) begin
       next = CRX_ST_CMA;
       reinit_all = 1;
       timeout = 1;
@@ -820,7 +821,7 @@ module tb_crx_pilot;
     if (restart || m_hold || timeout || change) m_state_cnt = 0;
     else if (!(m_state == CRX_ST_CMA && a_ev_flags[CRX_WFLAG_LOS])) m_state_cnt = sc_inc;
     if (restart || m_hold || timeout || enter_locked) m_acq_cnt = 0;
-    else if (m_state != CRX_ST_LOCKED) m_acq_cnt = ac_inc;
+    else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS]) m_acq_cnt = ac_inc;
     if (enter_locked) begin
       m_win.delete();
       m_win_cnt = 0;
@@ -1223,6 +1224,37 @@ module tb_crx_pilot;
     check(n_lock_gain == 0, "timeouts: no lock");
     check(m_n_sync_timeout >= 2 && m_n_reinit_all == 1, $sformatf(
           "timeouts: %0d sync timeouts and %0d acquisition timeouts", m_n_sync_timeout, m_n_reinit_all));
+
+    // A step on X while it waits locked for Y: X must unlock and lock again
+    defaults();
+    sc_words = 700;
+    sc_lane = 5;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    for (int k = 326; k <= 329; k++) ch_corrupt[1][raw_pilot(1, k)] = 1;
+    for (int n = SYMS * 338 + 10; n < MAX_SYMS; n++) ch_quad[0][n] = (ch_quad[0][n] + 1) % 4;
+    run("wait_step");
+    check(n_lock_gain == 1 && n_lock_loss == 0, "wait_step: one lock, kept");
+    check(first_locked > 338, $sformatf("wait_step: lock at %0d, after the step", first_locked));
+    check(n_slip_seen == 0 && n_dis_seen == 0, "wait_step: no event after lock");
+    check(n_unerased_wrong == 0 && n_checked_syms > 0, "wait_step: no wrong unerased symbol");
+
+    // Loss of signal from reset: neither the CMA words nor the acquisition
+    // timeout count it, so the acquisition ends in lock without a timeout
+    defaults();
+    sc_words = 760;
+    sc_lane = 9;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    cfg_acq_timeout = 16'd400;
+    build_tx(sc_lane);
+    for (int w = 0; w < 300; w++) word_flags[w] = 2'b01;
+    run("los_start");
+    check(m_n_reinit_all == 0 && n_lock_gain == 1, $sformatf(
+          "los_start: lock without an acquisition timeout (%0d timeouts)", m_n_reinit_all));
+    check(first_locked == 300 + int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS,
+          $sformatf("los_start: first LOCKED release %0d", first_locked));
 
     // Lanes three symbols apart fail the search
     defaults();
