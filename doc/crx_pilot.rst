@@ -465,6 +465,11 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - los_start
      - 300 loss-of-signal words from reset with ACQ_TIMEOUT 400: lock at its
        exact word without an acquisition timeout
+   * - singular_reset_settings
+     - The reset acquisition settings (CMA_WORDS 8192, ACQ_TIMEOUT 24576):
+       a singularity after the first CMA phase, then the second CMA phase
+       and lock, at its exact word, before the acquisition timeout. With
+       ``+rx11_acq_timeout=16384`` the timeout comes first and the test fails
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
    * - random0, random1

@@ -6,7 +6,7 @@ module tb_crx_pilot;
 
   localparam int LVL = CRX_LVL;
   localparam int SYMS = CRX_SYMS;
-  localparam int MAX_WORDS = 1400;
+  localparam int MAX_WORDS = 17200;
   localparam int OFF = 64;
   localparam int MAX_SYMS = MAX_WORDS * SYMS + 2 * OFF;
   localparam int MAX_EVENTS = 64;
@@ -320,7 +320,8 @@ module tb_crx_pilot;
     for (int p = 0; p < 2; p++) begin
       prbs[p] = 7'($urandom_range(1, 127));
     end
-    for (int n = 0; n < MAX_SYMS; n++) begin
+    // Build only the symbols that the scenario sends
+    for (int n = 0; n < MAX_SYMS && n < (sc_words + 8) * SYMS + 2 * OFF; n++) begin
       int t;
       t = n - OFF;
       tx_pilot[n] = t >= 0 && (t % SYMS) == pilot_lane;
@@ -925,7 +926,7 @@ module tb_crx_pilot;
     n_dis_seen = 0;
     n_erased_syms = 0;
     n_unerased_wrong = 0;
-    for (int w = 0; w < MAX_WORDS; w++) begin
+    for (int w = 0; w < MAX_WORDS && w < sc_words + 8; w++) begin
       rec_have[w] = 1'b0;
       locked_at_release[w] = 1'b0;
     end
@@ -1083,6 +1084,7 @@ module tb_crx_pilot;
   endtask
 
   int seed;
+  int rx11_timeout;
   initial begin
     rst_n = 1'b0;
     run_a = 1'b0;
@@ -1255,6 +1257,31 @@ module tb_crx_pilot;
           "los_start: lock without an acquisition timeout (%0d timeouts)", m_n_reinit_all));
     check(first_locked == 300 + int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS,
           $sformatf("los_start: first LOCKED release %0d", first_locked));
+
+    // Singularity after the first CMA phase at the reset acquisition settings:
+    // the second CMA phase and the lane search must fit before the acquisition
+    // timeout (+rx11_acq_timeout=16384 shows the timeout that came first before)
+    defaults();
+    cfg_cma_words = 16'd8192;
+    cfg_sync_timeout = 16'd1024;
+    cfg_acq_timeout = 16'd24576;
+    cfg_loss_limit = 4'd4;
+    if ($value$plusargs("rx11_acq_timeout=%d", rx11_timeout)) cfg_acq_timeout = 16'(rx11_timeout);
+    sc_words = 17100;
+    sc_lane = 13;
+    sc_delay[0] = 0;
+    sc_delay[1] = 1;
+    sc_singular = 1'b1;
+    sc_src[0] = 0;
+    sc_src[1] = 0;
+    sc_src_y_after = 1;
+    build_tx(sc_lane);
+    run("singular_reset_settings");
+    check(n_singular == 1 && m_n_reinit_all == 0, $sformatf(
+          "singular_reset_settings: one singularity and no acquisition timeout (%0d timeouts)",
+          m_n_reinit_all));
+    check(first_locked == 2 * (int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS),
+          $sformatf("singular_reset_settings: first LOCKED release %0d", first_locked));
 
     // Lanes three symbols apart fail the search
     defaults();
