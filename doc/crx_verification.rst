@@ -457,14 +457,15 @@ cycles and every output word and register read equalled the model.
        word
      - 9,344
    * - crx_top_step
-     - pass: twelve slips, every step within 9 flags, no rotated symbol
+     - pass at seeds 1 to 3: twelve slips, every step within 9 flags, no
+       rotated symbol
      - 10,144
    * - crx_top_gaps
      - pass: every word equal with 3,127 gaps in the twin's input
      - 9,344
    * - crx_top_random
-     - RANDOM_RESULT
-     - RANDOM_WORDS
+     - pass at seeds 1 to 3 (seeds 1 and 2 lock and then meet their events)
+     - 10,100
    * - crx_top_cross
      - pass
      - 9,944
@@ -478,8 +479,8 @@ cycles and every output word and register read equalled the model.
      - pass
      - 10,044
    * - crx_top_pol_cancel
-     - POLC_RESULT
-     - POLC_WORDS
+     - pass: lock at word 24,929, after repeated restarts in CMA
+     - 26,428
    * - crx_top_sample_slip
      - pass: lock lost within the loss window, no rotated region
      - 10,044
@@ -505,8 +506,10 @@ cycles and every output word and register read equalled the model.
        at -500 MHz
      - 26,928
    * - crx_system_long
-     - SYSL_RESULT
-     - SYSL_WORDS
+     - fails the end-to-end target: of 200 blocks at 15 dB on the reference
+       channel, 172 clean and 198 with an exact payload; the other blocks
+       are low-confidence from erasures
+     - 29,732 input words
 
 The BER figure is on a static channel without offset, not the reference
 channel of the penalty target, so the target itself is not yet measured.
