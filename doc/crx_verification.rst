@@ -507,15 +507,15 @@ cycles and every output word and register read equalled the model.
      - 26,928
    * - crx_system_long
      - fails the end-to-end target: of 200 blocks at 15 dB on the reference
-       channel, 172 clean and 198 with an exact payload; the other blocks
-       are low-confidence from erasures
+       channel, 172 are clean and 198 carry an exact payload; every block
+       the log prints is low-confidence, from erasures
      - 29,732 input words
 
 The BER figure is on a static channel without offset, not the reference
 channel of the penalty target, so the target itself is not yet measured.
 
 The receiver with the model runs at 300 to 1,000 words per second in the
-simulator, the system test with the FEC at about 130 words per second. A
+simulator, the system test with the FEC at 75 to 200 words per second. A
 short test takes 10 to 40 s on one core, the long runs 11 to 68 s, and the
 system test about 3 minutes.
 
