@@ -410,7 +410,7 @@ yet and the finding stands in the README's known issues.
        24,576, which still meets the 40,000-word acquisition target after
        one timeout, and the registers chapter states this bound.
      - Reset value raised to 24,576, bound stated in the registers chapter.
-       The run that shows it: the pilot unit testbench's singular scenario
+       The reviewer's run: the pilot unit testbench's singular scenario
        with the reset values
        of CMA_WORDS, SYNC_TIMEOUT and ACQ_TIMEOUT, and the initial taps
        giving the singular outputs again after a full re-initialization:
@@ -420,7 +420,9 @@ yet and the finding stands in the README's known issues.
        RTL at every release. A
        top-level acquisition at a polarization state that makes CMA
        singular is also needed, since no top-level test reaches a
-       singularity. Neither is in the suite yet (known issues)
+       singularity. ``crx_pilot`` (scenario singular_reset_settings, which
+       fails with ACQ_TIMEOUT 16,384) now shows it; the top-level case is
+       not in the suite (known issues)
    * - RX12
      - The CMA count leaves loss-of-signal words out, but the acquisition
        count that ACQ_TIMEOUT (16,384) compares with still counts them. With
