@@ -230,3 +230,22 @@ bit-exact unit chapters (`doc/crx_fir.rst`, `crx_nco.rst`, `crx_bps.rst`,
 contract between the units in `doc/crx_microarchitecture.rst`, the test plan
 in `doc/crx_verification.rst` and the accuracy runs in
 `doc/crx_accuracy.rst`. Its RTL is `rtl/imt_crx_top.f`.
+
+### Measured results
+
+Each figure was measured with the make target named beside it, on the
+receiver RTL of this landing, on a shared 8-core machine. The targets are
+those of the receiver's plan.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Output words against the reference model | every word equal | every output word, erase flag and register read equal in every top-level test (10,000 to 58,500 words each) | `make test` (crx_top_*) |
+| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,543 of 58,543 words out in order at one setting (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz); other settings run 10,000 to 27,000 words | `make test` (crx_top_long and the other crx_top tests) |
+| Latency | constant, at most 64 cycles from word w with gap-free input | 31 cycles after input word w+5 in every run, so 36 cycles from word w gap-free; the same with valid gaps | `make test` (bound checker of every crx_top test) |
+| Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words | `make test` (crx_top_gaps) |
+| Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,544 at 230 MHz with a random state and on the principal states at DGD 30 ps, and after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_principal, crx_top_los_return) |
+| Slips | every forced slip and quarter-turn step corrected, none unerased in a wrong quadrant, at most 180 lanes per slip | 0 failed regions, every step and forced slip confirmed and within the lane bound | `make test` (crx_top_slip, crx_top_step), `crx_pilot` at every symbol and delay-line position |
+| Tracking | 50 krad/s without lock loss, within 0.2 dB of static | no lock loss at 50 krad/s over 50,000 locked words at 16 dB; the 0.2 dB figure is not measured on the RTL | `make test` (crx_top_long, crx_top_adapt) |
+| Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 8.2e-3 at 14.5 dB on a static channel, where theory gives 6.6e-3 and theory 0.5 dB lower gives 9.9e-3 | `make test` (crx_top_ber) |
+| Implementation penalty on the reference channel, floating-point model of the same algorithms | 0.5 dB | 0.37 dB on AWGN, 0.55 dB on the reference channel (missed) | `make crx-accuracy` |
+| End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
