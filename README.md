@@ -249,3 +249,17 @@ those of the receiver's plan.
 | Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 8.2e-3 at 14.5 dB on a static channel, where theory gives 6.6e-3 and theory 0.5 dB lower gives 9.9e-3 | `make test` (crx_top_ber) |
 | Implementation penalty on the reference channel, floating-point model of the same algorithms | 0.5 dB | 0.37 dB on AWGN, 0.55 dB on the reference channel (missed) | `make crx-accuracy` |
 | End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
+
+### Known issues of the receiver
+
+| Item | Reason |
+|---|---|
+| Not released | The receiver meets neither its end-to-end nor its penalty target yet, and its layout, formal proofs and coverage are not run (rows below). |
+| 400 MHz missed by 20 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps and then -20.2 ps (TNS -324 ps, 16 endpoints) after the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
+| End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
+| Implementation penalty | The floating-point model of the same algorithms needs 0.55 dB over theory on the reference channel, over the 0.5 dB target (0.37 dB on AWGN); see `doc/crx_accuracy.rst` for what was measured on the RTL. |
+| Throughput at three settings | Only one 50,000-word run is in the suite (`crx_top_long`); the other settings run 10,000 to 27,000 words. |
+| presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
+| SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
+| Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
+| Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. The receiver's unit testbenches were run in Verilator with line coverage by their designers, outside CI. |
