@@ -888,3 +888,61 @@ The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
 Only top_smoke and xstart have been run on the netlist. The netlist was not
 annotated with delays, the routed netlists of the units have not been
 simulated, and no netlist run started from a random two-state value.
+
+Receiver synthesis
+------------------
+
+The whole receiver, imt_crx_top with rtl/imt_crx_top.f, is synthesized and
+timed by ``make synth-crx`` with the FEC's constraints at 400 MHz and the
+slow-corner libraries. The adaptation keeps its word-indexed sample and
+error memories in registers, as its chapter describes, so the target raises
+the synthesis memory limit for them. No receiver unit has been laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst slack (ps)
+     - TNS (ps)
+     - Layout estimate (ps)
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst paths
+   * - 1
+     - -224.2
+     - -112,722
+     - -54
+     - 2,109,601
+     - 212,043
+     - 288,944
+     - phase search metrics, adaptation bank and error lanes, frequency
+       detector, equalizer trees, demapper noise window
+   * - 2
+     - -67.6
+     - -7,823
+     - +37
+     - 1,983,855
+     - 270,082
+     - 283,544
+     - demapper scale multiply
+   * - 3
+     - -20.2
+     - -324
+     - +13
+     - 2,012,508
+     - 276,399
+     - 287,611
+     - cross product of the frequency detector's second squaring, 16
+       endpoints
+
+Between the runs the failing paths were pipelined in the RTL: the phase
+search's rotations and metrics, the adaptation's gradient products and
+accumulators, the frequency detector's squares and CORDIC, the equalizer's
+products and the demapper's noise window and scale multiply (split over two
+stages, one cycle of latency). Each run took 6 to 12 minutes on 4 threads
+of a shared machine, with a peak of about 4.9 GB. Run 3 is on the RTL of
+this landing but for the last pilot-unit changes (the waiting-output check
+and the loss-of-signal hold of the acquisition count), which do not touch
+the failing paths. The clock is missed by 20.2 ps, and the README lists it
+among the receiver's known issues.
