@@ -127,10 +127,14 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 14.45
      - 0.55
      - 0.5 dB, missed by 0.05 dB
-   * - Fixed-point receiver (RTL)
-     - not measured (one point, below)
-     - not measured
-     - 0.15 dB from the float model
+   * - Fixed-point receiver (RTL), AWGN
+     - 14.24
+     - 0.34
+     - 0.5 dB, met
+   * - Fixed-point receiver (RTL), reference channel
+     - 14.34
+     - 0.43
+     - 0.5 dB, met
 
 The float model misses the plan's penalty target on the reference channel
 by about 1.1 dB, and its BER flattens at high Es/N0 (1.7e-3 at 18 dB against
@@ -189,9 +193,9 @@ the slope term runs (1/256, or 0) gives the same BER as the held frequency,
 so a lower detector gain after lock removes this loss in the model. With
 the slope alone after lock the float model gives 2.39e-2, 1.35e-2, 6.99e-3,
 3.29e-3 and 1.38e-3 at 13 to 17 dB on the reference channel (option
-``--locked-freq-gain 0``), 14.45 dB at a BER of 1e-2. The frequency unit has
-since changed to steer by the slope alone in lock; the RTL has not been
-measured with it. The
+``--locked-freq-gain 0``), 14.45 dB at a BER of 1e-2. The frequency unit
+steers by the slope alone in lock, and section "Fixed-point receiver" gives
+the RTL measured with it. The
 rest, about 0.3 dB against the AWGN channel with the frequency held, comes
 with the polarization mixing, DGD and phase noise. The step sizes have not been tuned, and a run of MU_CMA 10 on AWGN at
 20 dB had not converged after 3,000 words, where 8 converged in about 2,000
@@ -200,31 +204,216 @@ and 6 diverged, so the model uses 8.
 The reference channel's points were run as one process each with the options
 of the target.
 
-The fixed-point curve of the receiver itself has not been measured, because
-the top-level tests do not yet take the Es/N0 from the command line. Two
-points exist from the top-level tests, each on its own channel:
+Fixed-point receiver
+--------------------
 
-.. list-table:: Pre-FEC BER of unerased bits after lock, fixed-point receiver
+You measure the RTL with ``make crx-accuracy-rtl`` (outside CI, defined in
+``dv/py/crx_accuracy_rtl.mk``). It runs the top-level test
+``crx_top_accuracy`` once for every point and seed, four runs at a time, runs
+the float model for the same points and seeds, and writes the curves to
+``crx_ber_rtl.csv`` in the build folder ``crx_accuracy_rtl``. The script
+``dv/py/crx_ber_rtl.py`` forms the theory in closed form, as above, and
+interpolates each curve on a log scale between the two points that bracket
+a BER of 1e-2.
+
+Each test run draws its channel from the seed and acquires at an Es/N0 of
+20 dB. When the first locked word leaves the receiver, the channel's noise
+changes to the measured Es/N0, and after 500 more words the test counts
+6,000 words, about 950,000 data bits. Every unerased data bit of an aligned
+locked word is compared with the transmitted bit, and a zero LLR counts as
+half an error. The test passes only if the receiver locked, kept lock to the
+end, counted at least 200,000 bits, and agreed with the reference model in
+every output word and register read. It prints one result line, which
+begins with ``accuracy: result`` and holds the fields channel, esn0_db,
+errors, bits, ber, theory, lock_word, lock_losses and mismatches as
+name=value pairs. The plusargs ``+channel`` (awgn or reference),
+``+esn0_cdb``, ``+acquire_cdb``, ``+settle_words``, ``+measure_words``,
+``+min_bits`` and ``+rotation_krad_s`` set a run, so that, for example,
+``tools/sim.sh crx_top_accuracy 1 +channel=reference +esn0_cdb=1425`` runs
+one point by hand.
+
+The testbench has its own channel generator, not the float model's. It
+sends a raised-cosine pulse of roll-off 0.2 and filters the noise with the
+front end's root-raised-cosine filter before the 8-bit quantization. On
+AWGN the polarization is the identity, without DGD, linewidth or offset,
+and the sampling phase, carrier phase and pilot lane are drawn. The
+reference channel draws the polarization and the DGD axis, with a DGD of
+30 ps, a combined linewidth of 200 kHz and an offset of 200 MHz. Every
+register keeps its reset value (MU_CMA 8, MU_DD 7, CMA_WORDS 8192, and the
+frequency loop steering by the slope alone in lock). The float model runs
+with the same step and loop settings, ``--mu-dd 7 --locked-freq-gain 0``,
+and the run lengths of ``make crx-accuracy``. Note that a seed draws
+different channel realizations in the two generators, so the comparison is
+between curves, not between runs.
+
+The figures below were measured on the RTL of commit 18c52b1 by the recipe
+of ``make crx-accuracy-rtl`` with its default points (13.75 to 14.75 dB in
+steps of 0.25 dB on both channels, and the tracking point 14.5 dB) and seeds
+1 to 5. Because the Makefile did not include the target yet, it was run as
+``make -f Makefile -f dv/py/crx_accuracy_rtl.mk crx-accuracy-rtl`` with
+``CRX_RTL_OPTIONS=--reuse-float``, which took the float model's points of
+seeds 1 to 3 from an earlier run of the same recipe with
+``CRX_RTL_OPTIONS=--no-rtl`` (the float model gives the same result for the
+same seed). The BER of each point pools the errors and bits of the five
+seeds. Every one of the 55 RTL runs passed.
+
+.. list-table:: Pre-FEC BER of unerased bits, seeds 1 to 5 pooled, ``make crx-accuracy-rtl``
    :header-rows: 1
 
-   * - Test, seed 1
-     - Channel
-     - BER
-     - Theory at that Es/N0
-   * - ``crx_top_acquire`` (40,000-word version)
-     - 16 dB, random polarization, DGD 30 ps, 200 kHz, 230 MHz, locked at
-       about word 38,500 with MU_CMA 10
-     - 3.27e-3 over 221,888 bits
-     - 1.79e-3
-   * - ``crx_top_static`` (current)
-     - 20 dB, random polarization, no DGD, linewidth or offset
-     - 3.74e-5 over 133,600 bits (5 errors)
-     - 2.9e-6
+   * - Es/N0 (dB)
+     - AWGN, RTL
+     - AWGN, float model
+     - Reference channel, RTL
+     - Reference channel, float model (seeds 1, 2, 5)
+     - Theory
+   * - 13.75
+     - 1.374e-2
+     - 1.363e-2
+     - 1.446e-2
+     - 1.519e-2
+     - 1.103e-2
+   * - 14
+     - 1.172e-2
+     - 1.156e-2
+     - 1.243e-2
+     - 1.299e-2
+     - 9.38e-3
+   * - 14.25
+     - 9.95e-3
+     - 9.70e-3
+     - 1.059e-2
+     - 1.104e-2
+     - 7.90e-3
+   * - 14.5
+     - 8.39e-3
+     - 8.12e-3
+     - 8.97e-3
+     - 9.44e-3
+     - 6.60e-3
+   * - 14.75
+     - 6.98e-3
+     - 6.76e-3
+     - 7.53e-3
+     - 7.96e-3
+     - 5.45e-3
 
-The first point lies about 0.7 dB from theory, which is better than the
-float model on its own reference channel at 16 dB (7.20e-3), so the two
-channel generators or realizations differ more than the 0.15 dB target can
-show. The second rests on 5 errors. The 0.15 dB comparison is not assessed.
+Each RTL point counts about 4.8 million bits (33,000 to 69,000 errors), and
+each float model point about 3.1 million on AWGN and 2.8 million on the
+reference channel. On the reference channel the float model did not reach a
+BER of 1e-2 with seeds 3 and 4 (1.7e-2 to 4.8e-2 at every point, with seed 3
+worse at 14.25 dB than at 14 dB), so those two seeds are left out of its
+column and of its crossing. The RTL's BER at every point of those seeds
+lies within 2% of the other seeds'. The cause in the float model has not
+been found.
+
+.. list-table:: Es/N0 at a BER of 1e-2, mean of the crossings of each seed, ``make crx-accuracy-rtl``
+   :header-rows: 1
+
+   * - Channel
+     - RTL (dB)
+     - Float model (dB)
+     - RTL crossings by seed (dB)
+     - Float model crossings by seed (dB)
+   * - AWGN
+     - 14.24
+     - 14.21
+     - 14.19, 14.23, 14.25, 14.26, 14.27
+     - 14.19, 14.23, 14.25, 14.23, 14.14
+   * - Reference channel
+     - 14.34
+     - 14.41
+     - 14.35, 14.34, 14.32, 14.34, 14.33
+     - 14.38, 14.54, not reached, not reached, 14.32
+
+.. list-table:: RTL against the targets, theory 13.90 dB
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Measured
+     - Verdict
+   * - Implementation penalty, AWGN
+     - within 0.5 dB of theory
+     - 0.34 dB
+     - met
+   * - Implementation penalty, reference channel, after acquisition
+     - within 0.5 dB of theory
+     - 0.43 dB
+     - met
+   * - Fixed point against the float model, AWGN
+     - within 0.15 dB
+     - +0.04 dB (seeds +0.00 to +0.13 dB)
+     - met
+   * - Fixed point against the float model, reference channel
+     - within 0.15 dB
+     - -0.07 dB over seeds 1, 2 and 5 (seeds -0.20 to +0.02 dB)
+     - met on the mean, with the float model's own spread wider than the
+       target
+   * - Tracking, 50 krad/s on the reference channel at 14.5 dB
+     - no lock loss, within 0.2 dB of the static channel
+     - no lock loss in 5 seeds, +0.03 to +0.11 dB
+     - met
+
+A positive difference means that the RTL needs more Es/N0. The spread of a
+single seed's crossing, about 0.08 dB for the RTL on AWGN, comes from the
+channel draw (sampling phase, carrier phase, pilot lane) and not from the
+count, whose error is about 1% of the BER of a seed, or 0.02 dB. On AWGN
+the pooled curves agree within 0.05 dB at every point. On the
+reference channel the RTL is slightly better than the float model, which
+switches from CMA to DD at a fixed word and finds the pilot lane from the
+sent symbols, and whose seed 2 alone lies 0.2 dB above the RTL. The split
+of the penalty between the phase search, the filter and the quantization
+has not been measured.
+
+For tracking, the polarization turns at 50 krad/s about a random Stokes
+axis from the first word on, through the acquisition at 20 dB and the
+measurement at 14.5 dB. The difference is read off the static curve of the
+same seed, as the Es/N0 step that gives the static channel the rotating
+channel's BER.
+
+.. list-table:: Tracking at 14.5 dB on the reference channel, ``make crx-accuracy-rtl``
+   :header-rows: 1
+
+   * - Seed
+     - Static BER
+     - BER at 50 krad/s
+     - Difference (dB)
+     - Lock losses
+   * - 1
+     - 9.04e-3
+     - 9.70e-3
+     - +0.11
+     - 0
+   * - 2
+     - 8.94e-3
+     - 9.56e-3
+     - +0.10
+     - 0
+   * - 3
+     - 8.88e-3
+     - 9.43e-3
+     - +0.09
+     - 0
+   * - 4
+     - 9.02e-3
+     - 9.67e-3
+     - +0.10
+     - 0
+   * - 5
+     - 8.98e-3
+     - 9.16e-3
+     - +0.03
+     - 0
+
+Below the sweep the receiver does not always hold lock on AWGN. With seed 1
+at 13 dB (BER 2.1e-2) lock was lost at word 14,093, and with seed 2 at
+13.5 dB (BER 1.7e-2) at word 9,952, by ``tools/sim.sh crx_top_accuracy SEED
++channel=awgn +esn0_cdb=ESN0 +measure_words=6000``. In the second run one
+word left the receiver unlocked and only partly erased (flags e0), which
+the scoreboard and the top-level checker both reported, while the
+reference model agreed with the RTL. That word breaks the invariant that
+no data symbol leaves unerased while the receiver is unlocked. Both runs
+fail. The sweep therefore starts at 13.75 dB, where every seed held lock.
 
 Tracking
 --------
@@ -249,8 +438,8 @@ a detector gain of 0 after the CMA words (24,000 words, BER over the last
      - 4.39e-4
 
 A DD step exponent of 11 cannot follow the plan's 50 krad/s, and 7 follows it
-with no visible loss. The RTL tracking test has not been rerun with a
-smaller MU_DD.
+with no visible loss. The RTL, whose MU_DD resets to 7, follows 50 krad/s
+on the reference channel (section "Fixed-point receiver").
 
 Check
 -----
