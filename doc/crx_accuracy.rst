@@ -127,6 +127,14 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 14.45
      - 0.55
      - 0.5 dB, missed by 0.05 dB
+   * - Float model, AWGN, RTL settings (MU_DD 7, slope alone), seeds 1 to 5
+     - 14.21
+     - 0.30
+     - 0.5 dB, met
+   * - Float model, reference channel, RTL settings, seeds 1, 2 and 5
+     - 14.41
+     - 0.51
+     - 0.5 dB, missed by 0.01 dB
    * - Fixed-point receiver (RTL), AWGN
      - 14.24
      - 0.34
@@ -135,6 +143,9 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 14.34
      - 0.43
      - 0.5 dB, met
+
+The last four rows come from ``make crx-accuracy-rtl`` (section
+"Fixed-point receiver"), the others from ``make crx-accuracy`` at seed 1.
 
 The float model misses the plan's penalty target on the reference channel
 by about 1.1 dB, and its BER flattens at high Es/N0 (1.7e-3 at 18 dB against
