@@ -145,7 +145,8 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 0.5 dB, met
 
 The last four rows come from ``make crx-accuracy-rtl`` (section
-"Fixed-point receiver"), the others from ``make crx-accuracy`` at seed 1.
+"Fixed-point receiver"), the others from the float model at seed 1 as
+described above.
 
 The float model misses the plan's penalty target on the reference channel
 by about 1.1 dB, and its BER flattens at high Es/N0 (1.7e-3 at 18 dB against
