@@ -90,7 +90,7 @@ Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
 to the acquisition state closes within one cycle. Synthesis of the pilot
 unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, leaves 324 ps of slack on it.
+layout, leaves 171 ps of slack on it.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,11 @@ An output locks when one of its checkers reaches a run of CRX_SYNC_PILOTS
 output stops its checkers and keeps the winning P and r and a generator
 state G, equal to that checker's R. From then on G advances by its own
 predictions at every release. The output that locked first waits in this
-way for the other.
+way for the other, and keeps checking its pilots while it waits: at every
+SYNC release its pilot, turned back by r, must be valid and its bits must
+equal the prediction of G. On a miss the output unlocks, and its checkers
+start again with that pilot as their first. A miss at the release at which
+the other output locks therefore prevents the sync.
 
 At the release at which both outputs are locked for the first time:
 
@@ -455,6 +459,17 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - timeouts
      - Random pilots on X: hold at the start, sync timeouts and one
        acquisition timeout
+   * - wait_step
+     - A quarter-turn step on X while X waits locked for Y: X unlocks and
+       locks again in the new quadrant before the sync
+   * - los_start
+     - 300 loss-of-signal words from reset with ACQ_TIMEOUT 400: lock at its
+       exact word without an acquisition timeout
+   * - singular_reset_settings
+     - The reset acquisition settings (CMA_WORDS 8192, ACQ_TIMEOUT 24576):
+       a singularity after the first CMA phase, then the second CMA phase
+       and lock, at its exact word, before the acquisition timeout. With
+       ``+rx11_acq_timeout=16384`` the timeout comes first and the test fails
    * - skew3_fails
      - Outputs three symbols apart: every lane search fails
    * - random0, random1

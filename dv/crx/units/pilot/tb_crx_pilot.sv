@@ -6,7 +6,7 @@ module tb_crx_pilot;
 
   localparam int LVL = CRX_LVL;
   localparam int SYMS = CRX_SYMS;
-  localparam int MAX_WORDS = 1400;
+  localparam int MAX_WORDS = 17200;
   localparam int OFF = 64;
   localparam int MAX_SYMS = MAX_WORDS * SYMS + 2 * OFF;
   localparam int MAX_EVENTS = 64;
@@ -320,7 +320,8 @@ module tb_crx_pilot;
     for (int p = 0; p < 2; p++) begin
       prbs[p] = 7'($urandom_range(1, 127));
     end
-    for (int n = 0; n < MAX_SYMS; n++) begin
+    // Build only the symbols that the scenario sends
+    for (int n = 0; n < MAX_SYMS && n < (sc_words + 8) * SYMS + 2 * OFF; n++) begin
       int t;
       t = n - OFF;
       tx_pilot[n] = t >= 0 && (t % SYMS) == pilot_lane;
@@ -792,7 +793,8 @@ module tb_crx_pilot;
       reinit_all = 1;
     end else if (m_hold) begin
       next = CRX_ST_CMA;
-    end else if (m_state != CRX_ST_LOCKED && m_acq_timeout != 0 && ac_inc >= m_acq_timeout) begin
+    end else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS] && m_acq_timeout != 0
+                 && ac_inc >= m_acq_timeout) begin
       next = CRX_ST_CMA;
       reinit_all = 1;
       timeout = 1;
@@ -820,7 +822,7 @@ module tb_crx_pilot;
     if (restart || m_hold || timeout || change) m_state_cnt = 0;
     else if (!(m_state == CRX_ST_CMA && a_ev_flags[CRX_WFLAG_LOS])) m_state_cnt = sc_inc;
     if (restart || m_hold || timeout || enter_locked) m_acq_cnt = 0;
-    else if (m_state != CRX_ST_LOCKED) m_acq_cnt = ac_inc;
+    else if (m_state != CRX_ST_LOCKED && !a_ev_flags[CRX_WFLAG_LOS]) m_acq_cnt = ac_inc;
     if (enter_locked) begin
       m_win.delete();
       m_win_cnt = 0;
@@ -924,7 +926,7 @@ module tb_crx_pilot;
     n_dis_seen = 0;
     n_erased_syms = 0;
     n_unerased_wrong = 0;
-    for (int w = 0; w < MAX_WORDS; w++) begin
+    for (int w = 0; w < MAX_WORDS && w < sc_words + 8; w++) begin
       rec_have[w] = 1'b0;
       locked_at_release[w] = 1'b0;
     end
@@ -1082,6 +1084,7 @@ module tb_crx_pilot;
   endtask
 
   int seed;
+  int rx11_timeout;
   initial begin
     rst_n = 1'b0;
     run_a = 1'b0;
@@ -1223,6 +1226,62 @@ module tb_crx_pilot;
     check(n_lock_gain == 0, "timeouts: no lock");
     check(m_n_sync_timeout >= 2 && m_n_reinit_all == 1, $sformatf(
           "timeouts: %0d sync timeouts and %0d acquisition timeouts", m_n_sync_timeout, m_n_reinit_all));
+
+    // A step on X while it waits locked for Y: X must unlock and lock again
+    defaults();
+    sc_words = 700;
+    sc_lane = 5;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    for (int k = 326; k <= 329; k++) ch_corrupt[1][raw_pilot(1, k)] = 1;
+    for (int n = SYMS * 338 + 10; n < MAX_SYMS; n++) ch_quad[0][n] = (ch_quad[0][n] + 1) % 4;
+    run("wait_step");
+    check(n_lock_gain == 1 && n_lock_loss == 0, "wait_step: one lock, kept");
+    check(first_locked > 338, $sformatf("wait_step: lock at %0d, after the step", first_locked));
+    check(n_slip_seen == 0 && n_dis_seen == 0, "wait_step: no event after lock");
+    check(n_unerased_wrong == 0 && n_checked_syms > 0, "wait_step: no wrong unerased symbol");
+
+    // Loss of signal from reset: neither the CMA words nor the acquisition
+    // timeout count it, so the acquisition ends in lock without a timeout
+    defaults();
+    sc_words = 760;
+    sc_lane = 9;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    cfg_acq_timeout = 16'd400;
+    build_tx(sc_lane);
+    for (int w = 0; w < 300; w++) word_flags[w] = 2'b01;
+    run("los_start");
+    check(m_n_reinit_all == 0 && n_lock_gain == 1, $sformatf(
+          "los_start: lock without an acquisition timeout (%0d timeouts)", m_n_reinit_all));
+    check(first_locked == 300 + int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS,
+          $sformatf("los_start: first LOCKED release %0d", first_locked));
+
+    // Singularity after the first CMA phase at the reset acquisition settings:
+    // the second CMA phase and the lane search must fit before the acquisition
+    // timeout (+rx11_acq_timeout=16384 shows the timeout that came first before)
+    defaults();
+    cfg_cma_words = 16'd8192;
+    cfg_sync_timeout = 16'd1024;
+    cfg_acq_timeout = 16'd24576;
+    cfg_loss_limit = 4'd4;
+    if ($value$plusargs("rx11_acq_timeout=%d", rx11_timeout)) cfg_acq_timeout = 16'(rx11_timeout);
+    sc_words = 17100;
+    sc_lane = 13;
+    sc_delay[0] = 0;
+    sc_delay[1] = 1;
+    sc_singular = 1'b1;
+    sc_src[0] = 0;
+    sc_src[1] = 0;
+    sc_src_y_after = 1;
+    build_tx(sc_lane);
+    run("singular_reset_settings");
+    check(n_singular == 1 && m_n_reinit_all == 0, $sformatf(
+          "singular_reset_settings: one singularity and no acquisition timeout (%0d timeouts)",
+          m_n_reinit_all));
+    check(first_locked == 2 * (int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS),
+          $sformatf("singular_reset_settings: first LOCKED release %0d", first_locked));
 
     // Lanes three symbols apart fail the search
     defaults();

@@ -1,10 +1,14 @@
 # Imatra-TPC 1.0
 
-Imatra-TPC is a 64 Gb/s soft-decision FEC engine for a coherent transponder
-DSP. It encodes, frames and decodes 16,384-bit blocks of an extended-Hamming
-(128,120) x (128,120) product code with three max-log Chase-Pyndiah
-iterations, on a 160-bit bus at 400 MHz, and releases every block at one
-constant latency. The RTL is hand-written Verilog-2005 and the testbenches
+Imatra-TPC holds two blocks of a coherent transponder DSP: the FEC engine
+imt_top, released as version 1.0, and the coherent receiver imt_crx_top that
+produces the FEC's receive input, which is being built and is not released.
+The receiver is described in its own section below.
+
+The FEC is a 64 Gb/s soft-decision engine. It encodes, frames and decodes
+16,384-bit blocks of an extended-Hamming (128,120) x (128,120) product code
+with three max-log Chase-Pyndiah iterations, on a 160-bit bus at 400 MHz,
+and releases every block at one constant latency. The RTL is hand-written Verilog-2005 and the testbenches
 are SystemVerilog.
 
 This is version 1.0. Every feature is built, the full design meets 400 MHz
@@ -162,3 +166,100 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
+
+## Coherent receiver (in development)
+
+imt_crx_top is the coherent receiver of one 8.4 GBd dual-polarization 16QAM
+subcarrier, 21 symbols per cycle per polarization at 400 MHz. Its LLR output
+is the FEC's receive input, wired straight across. It is not released: its
+features are built and tested against the reference model, and the targets
+it does not meet yet are in its known issues.
+
+```
+ crx_in (2 x 42 samples) --> input --> 2x2 FIR --> NCO --> phase search --> pilots --> demapper --> crx_out (160 LLRs)
+                              | samples     ^ taps    ^ freq       |               | feedback, events
+                              v             |         |            v               v
+                              +--------> adaptation <-+-------- decisions     acquisition
+ APB3 --> registers, committed settings, counters, irq, tap access
+```
+
+### Features
+
+- Input clipping and saturation count, per-word loss-of-signal power, and a
+  tag on every word.
+- 2x2 butterfly FIR of 9 complex taps at two samples per symbol, 21 outputs
+  per polarization per cycle, adapted by CMA before lock and decision
+  directed after it, with gradients from 4 symbol lanes per word, updates
+  every U words applied D_A (48) words later, tap freeze, host tap load while
+  frozen and Y-from-X re-initialization on a singularity.
+- Carrier frequency loop: fourth-power detector with a serial CORDIC before
+  lock and the phase-search slope after it, held on loss of signal and at
+  low detector magnitude, increment saturating at 1/8 cycle per symbol.
+- Blind phase search of 32 test phases with a three-word window, unwrap and
+  a metric outlier flag.
+- Pilot unit: lane search and whole-symbol alignment per output
+  polarization, self-synchronizing PRBS checkers under every rotation and
+  polynomial, polarization swap and singularity, quadrant tracking with
+  slip confirmation, and erasure of the 20-symbol regions between pilots
+  that no pilot vouches for.
+- Acquisition states CMA, LANE, SYNC and LOCKED with timeouts, loss limit
+  and forced modes.
+- Demapper with a noise estimate over 1,024 data symbols, a table
+  reciprocal, max-log 16QAM LLRs saturated to +-15, pilot removal and erase
+  flags in the FEC's format.
+- Every loop defined in words, so the outputs depend on the word sequence
+  and the commit words of register writes only, never on valid gaps.
+- Constant latency: output word w leaves 31 cycles after input word w+5 is
+  accepted, 36 cycles after word w with gap-free input.
+
+### Ports
+
+| Group | Signals | Notes |
+|---|---|---|
+| Clock and resets | `clk`, `presetn`, `crx_rst_n` | The FEC's 400 MHz clock, register and datapath resets, each synchronized inside |
+| APB3 | `psel`, `penable`, `pwrite`, `paddr[11:0]`, `pwdata[31:0]`, `prdata[31:0]`, `pready`, `pslverr` | Register map in `sw/imt_crx_regs.h` |
+| Interrupt | `irq` | Level, sticky status and mask |
+| Sample in | `crx_in_valid`, `crx_in_x[671:0]`, `crx_in_y[671:0]` | 42 complex 8-bit samples per polarization, no backpressure, gaps allowed |
+| LLR out | `crx_out_valid`, `crx_out_llr[799:0]`, `crx_out_erase[7:0]` | The FEC's `rx_in_valid`, `rx_in_llr` and `rx_in_erase` |
+| Status | `crx_lock` | Acquisition state LOCKED |
+
+The receiver's specification is `doc/crx_interface.rst` (ports, signal
+format, latency, error cases, resets), `doc/crx_registers.rst` and the
+bit-exact unit chapters (`doc/crx_fir.rst`, `crx_nco.rst`, `crx_bps.rst`,
+`crx_pilot.rst`, `crx_acq.rst`, `crx_adapt.rst`, `crx_demap.rst`), with the
+contract between the units in `doc/crx_microarchitecture.rst`, the test plan
+in `doc/crx_verification.rst` and the accuracy runs in
+`doc/crx_accuracy.rst`. Its RTL is `rtl/imt_crx_top.f`.
+
+### Measured results
+
+Each figure was measured with the make target named beside it, on the
+receiver RTL of this landing, on a shared 8-core machine. The targets are
+those of the receiver's plan.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Output words against the reference model | every word equal | every output word, erase flag and register read equal in every top-level test (10,000 to 58,500 words each) | `make test` (crx_top_*) |
+| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,543 of 58,543 words out in order at one setting (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz); other settings run 10,000 to 27,000 words | `make test` (crx_top_long and the other crx_top tests) |
+| Latency | constant, at most 64 cycles from word w with gap-free input | 31 cycles after input word w+5 in every run, so 36 cycles from word w gap-free; the same with valid gaps | `make test` (bound checker of every crx_top test) |
+| Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words | `make test` (crx_top_gaps) |
+| Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,544 at 230 MHz with a random state and on the principal states at DGD 30 ps, and after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_principal, crx_top_los_return) |
+| Slips | every forced slip and quarter-turn step corrected, none unerased in a wrong quadrant, at most 180 lanes per slip | 0 failed regions, every step and forced slip confirmed and within the lane bound | `make test` (crx_top_slip, crx_top_step), `crx_pilot` at every symbol and delay-line position |
+| Tracking | 50 krad/s without lock loss, within 0.2 dB of static | no lock loss at 50 krad/s over 50,000 locked words at 16 dB; the 0.2 dB figure is not measured on the RTL | `make test` (crx_top_long, crx_top_adapt) |
+| Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 8.2e-3 at 14.5 dB on a static channel, where theory gives 6.6e-3 and theory 0.5 dB lower gives 9.9e-3 | `make test` (crx_top_ber) |
+| Implementation penalty on the reference channel, floating-point model of the same algorithms | 0.5 dB | 0.37 dB on AWGN, 0.55 dB on the reference channel (missed) | `make crx-accuracy` |
+| End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
+
+### Known issues of the receiver
+
+| Item | Reason |
+|---|---|
+| Not released | The receiver meets neither its end-to-end nor its penalty target yet, and its layout, formal proofs and coverage are not run (rows below). |
+| 400 MHz missed by 20 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps and then -20.2 ps (TNS -324 ps, 16 endpoints) after the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
+| End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
+| Implementation penalty | The floating-point model of the same algorithms needs 0.55 dB over theory on the reference channel, over the 0.5 dB target (0.37 dB on AWGN); see `doc/crx_accuracy.rst` for what was measured on the RTL. |
+| Throughput at three settings | Only one 50,000-word run is in the suite (`crx_top_long`); the other settings run 10,000 to 27,000 words. |
+| presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
+| SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
+| Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
+| Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. The receiver's unit testbenches were run in Verilator with line coverage by their designers, outside CI. |
