@@ -136,12 +136,12 @@ which reaches a BER of 1e-2 at 13.90 dB.
      - 0.51
      - 0.5 dB, missed by 0.01 dB
    * - Fixed-point receiver (RTL), AWGN
-     - 14.24
-     - 0.34
+     - 14.23
+     - 0.33
      - 0.5 dB, met
    * - Fixed-point receiver (RTL), reference channel
-     - 14.34
-     - 0.43
+     - 14.35
+     - 0.45
      - 0.5 dB, met
 
 The last four rows come from ``make crx-accuracy-rtl`` (section
@@ -258,7 +258,7 @@ and the run lengths of ``make crx-accuracy``. Note that a seed draws
 different channel realizations in the two generators, so the comparison is
 between curves, not between runs.
 
-The figures below were measured on the RTL of commit 18c52b1 by the recipe
+The figures below were measured on the RTL of commit ffc950b by the recipe
 of ``make crx-accuracy-rtl`` with its default points (13.75 to 14.75 dB in
 steps of 0.25 dB on both channels, and the tracking point 14.5 dB) and seeds
 1 to 5. Because the Makefile did not include the target yet, it was run as
@@ -267,7 +267,9 @@ steps of 0.25 dB on both channels, and the tracking point 14.5 dB) and seeds
 seeds 1 to 3 from an earlier run of the same recipe with
 ``CRX_RTL_OPTIONS=--no-rtl`` (the float model gives the same result for the
 same seed). The BER of each point pools the errors and bits of the five
-seeds. Every one of the 55 RTL runs passed.
+seeds. Of the 55 RTL runs 54 passed. The run of seed 2 at 13.75 dB on the
+reference channel lost lock at word 13,368, and the BER of its locked words
+(675,792 bits) is part of the curve.
 
 .. list-table:: Pre-FEC BER of unerased bits, seeds 1 to 5 pooled, ``make crx-accuracy-rtl``
    :header-rows: 1
@@ -279,37 +281,37 @@ seeds. Every one of the 55 RTL runs passed.
      - Reference channel, float model (seeds 1, 2, 5)
      - Theory
    * - 13.75
-     - 1.374e-2
+     - 1.364e-2
      - 1.363e-2
-     - 1.446e-2
+     - 1.457e-2
      - 1.519e-2
      - 1.103e-2
    * - 14
-     - 1.172e-2
+     - 1.165e-2
      - 1.156e-2
-     - 1.243e-2
+     - 1.255e-2
      - 1.299e-2
      - 9.38e-3
    * - 14.25
-     - 9.95e-3
+     - 9.88e-3
      - 9.70e-3
-     - 1.059e-2
+     - 1.068e-2
      - 1.104e-2
      - 7.90e-3
    * - 14.5
-     - 8.39e-3
+     - 8.28e-3
      - 8.12e-3
-     - 8.97e-3
+     - 9.08e-3
      - 9.44e-3
      - 6.60e-3
    * - 14.75
-     - 6.98e-3
+     - 6.92e-3
      - 6.76e-3
-     - 7.53e-3
+     - 7.63e-3
      - 7.96e-3
      - 5.45e-3
 
-Each RTL point counts about 4.8 million bits (33,000 to 69,000 errors), and
+Each RTL point counts about 4.8 million bits (33,000 to 65,000 errors), and
 each float model point about 3.1 million on AWGN and 2.8 million on the
 reference channel. On the reference channel the float model did not reach a
 BER of 1e-2 with seeds 3 and 4 (1.7e-2 to 4.8e-2 at every point, with seed 3
@@ -327,14 +329,14 @@ been found.
      - RTL crossings by seed (dB)
      - Float model crossings by seed (dB)
    * - AWGN
-     - 14.24
+     - 14.23
      - 14.21
-     - 14.19, 14.23, 14.25, 14.26, 14.27
+     - 14.21, 14.24, 14.22, 14.21, 14.27
      - 14.19, 14.23, 14.25, 14.23, 14.14
    * - Reference channel
-     - 14.34
+     - 14.35
      - 14.41
-     - 14.35, 14.34, 14.32, 14.34, 14.33
+     - 14.33, 14.36, 14.35, 14.36, 14.35
      - 14.38, 14.54, not reached, not reached, 14.32
 
 .. list-table:: RTL against the targets, theory 13.90 dB
@@ -346,34 +348,34 @@ been found.
      - Verdict
    * - Implementation penalty, AWGN
      - within 0.5 dB of theory
-     - 0.34 dB
+     - 0.33 dB
      - met
    * - Implementation penalty, reference channel, after acquisition
      - within 0.5 dB of theory
-     - 0.43 dB
+     - 0.45 dB
      - met
    * - Fixed point against the float model, AWGN
      - within 0.15 dB
-     - +0.04 dB (seeds +0.00 to +0.13 dB)
+     - +0.02 dB (seeds -0.02 to +0.13 dB)
      - met
    * - Fixed point against the float model, reference channel
      - within 0.15 dB
-     - -0.07 dB over seeds 1, 2 and 5 (seeds -0.20 to +0.02 dB)
+     - -0.06 dB over seeds 1, 2 and 5 (seeds -0.18 to +0.04 dB)
      - met on the mean, with the float model's own spread wider than the
        target
    * - Tracking, 50 krad/s on the reference channel at 14.5 dB
      - no lock loss, within 0.2 dB of the static channel
-     - no lock loss in 5 seeds, +0.03 to +0.11 dB
+     - no lock loss in 5 seeds, +0.02 to +0.12 dB
      - met
 
 A positive difference means that the RTL needs more Es/N0. The spread of a
-single seed's crossing, about 0.08 dB for the RTL on AWGN, comes from the
+single seed's crossing, about 0.06 dB for the RTL on AWGN, comes from the
 channel draw (sampling phase, carrier phase, pilot lane) and not from the
 count, whose error is about 1% of the BER of a seed, or 0.02 dB. On AWGN
 the pooled curves agree within 0.05 dB at every point. On the
 reference channel the RTL is slightly better than the float model, which
 switches from CMA to DD at a fixed word and finds the pilot lane from the
-sent symbols, and whose seed 2 alone lies 0.2 dB above the RTL. The split
+sent symbols, and whose seed 2 alone lies 0.18 dB above the RTL. The split
 of the penalty between the phase search, the filter and the quantization
 has not been measured.
 
@@ -392,40 +394,41 @@ channel's BER.
      - Difference (dB)
      - Lock losses
    * - 1
-     - 9.04e-3
-     - 9.70e-3
-     - +0.11
+     - 8.95e-3
+     - 9.69e-3
+     - +0.12
      - 0
    * - 2
-     - 8.94e-3
-     - 9.56e-3
-     - +0.10
+     - 9.16e-3
+     - 9.53e-3
+     - +0.06
      - 0
    * - 3
-     - 8.88e-3
-     - 9.43e-3
-     - +0.09
+     - 9.11e-3
+     - 9.50e-3
+     - +0.07
      - 0
    * - 4
-     - 9.02e-3
-     - 9.67e-3
-     - +0.10
+     - 9.10e-3
+     - 9.69e-3
+     - +0.09
      - 0
    * - 5
-     - 8.98e-3
-     - 9.16e-3
-     - +0.03
+     - 9.11e-3
+     - 9.20e-3
+     - +0.02
      - 0
 
-Below the sweep the receiver does not always hold lock on AWGN. With seed 1
-at 13 dB (BER 2.1e-2) lock was lost at word 14,093, and with seed 2 at
-13.5 dB (BER 1.7e-2) at word 9,952, by ``tools/sim.sh crx_top_accuracy SEED
+The receiver does not always hold lock at a BER above 1.4e-2. Besides the
+run at 13.75 dB above, two runs on the RTL of commit 18c52b1 lost lock on
+AWGN, seed 1 at 13 dB (BER 2.1e-2) at word 14,093 and seed 2 at 13.5 dB
+(BER 1.7e-2) at word 9,952, by ``tools/sim.sh crx_top_accuracy SEED
 +channel=awgn +esn0_cdb=ESN0 +measure_words=6000``. In the second run one
 word left the receiver unlocked and only partly erased (flags e0), which
 the scoreboard and the top-level checker both reported, while the
 reference model agreed with the RTL. That word breaks the invariant that
-no data symbol leaves unerased while the receiver is unlocked. Both runs
-fail. The sweep therefore starts at 13.75 dB, where every seed held lock.
+no data symbol leaves unerased while the receiver is unlocked. These runs
+fail, and they were not repeated on commit ffc950b.
 
 Tracking
 --------
