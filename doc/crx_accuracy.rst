@@ -369,9 +369,9 @@ been found.
      - met
 
 A positive difference means that the RTL needs more Es/N0. The spread of a
-single seed's crossing, about 0.06 dB for the RTL on AWGN, comes from the
-channel draw (sampling phase, carrier phase, pilot lane) and not from the
-count, whose error is about 1% of the BER of a seed, or 0.02 dB. On AWGN
+single seed's crossing, about 0.06 dB for the RTL on AWGN, comes mostly
+from the channel draw (sampling phase, carrier phase, pilot lane), because
+the count's own error is about 1% of the BER of a seed, or 0.02 dB. On AWGN
 the pooled curves agree within 0.05 dB at every point. On the
 reference channel the RTL is slightly better than the float model, which
 switches from CMA to DD at a fixed word and finds the pilot lane from the
