@@ -245,19 +245,25 @@ those of the receiver's plan.
 | Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words | `make test` (crx_top_gaps) |
 | Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,544 at 230 MHz with a random state and on the principal states at DGD 30 ps, and after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_principal, crx_top_los_return) |
 | Slips | every forced slip and quarter-turn step corrected, none unerased in a wrong quadrant, at most 180 lanes per slip | 0 failed regions, every step and forced slip confirmed and within the lane bound | `make test` (crx_top_slip, crx_top_step), `crx_pilot` at every symbol and delay-line position |
-| Tracking | 50 krad/s without lock loss, within 0.2 dB of static | no lock loss at 50 krad/s over 50,000 locked words at 16 dB; the 0.2 dB figure is not measured on the RTL | `make test` (crx_top_long, crx_top_adapt) |
+| Tracking in the regression | 50 krad/s without lock loss | no lock loss at 50 krad/s over 50,000 locked words at 16 dB | `make test` (crx_top_long, crx_top_adapt) |
 | Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 8.2e-3 at 14.5 dB on a static channel, where theory gives 6.6e-3 and theory 0.5 dB lower gives 9.9e-3 | `make test` (crx_top_ber) |
-| Implementation penalty on the reference channel, floating-point model of the same algorithms | 0.5 dB | 0.37 dB on AWGN, 0.55 dB on the reference channel (missed) | `make crx-accuracy` |
+| Implementation penalty at pre-FEC BER 1e-2, DP-16QAM on AWGN | within 0.5 dB of theory (13.90 dB) | 0.33 dB (14.23 dB, mean of 5 seeds) | `make crx-accuracy-rtl` |
+| The same on the reference channel (random polarization, DGD 30 ps, 200 kHz, 200 MHz), after acquisition | within 0.5 dB | 0.45 dB (14.35 dB); one of 25 runs lost lock (seed 2, 13.75 dB) | `make crx-accuracy-rtl` |
+| Fixed point against the floating-point model of the same algorithms at BER 1e-2 | within 0.15 dB | AWGN +0.02 dB; reference channel -0.06 dB over the float model's seeds 1, 2 and 5 (its seeds 3 and 4 never reach 1e-2) | `make crx-accuracy-rtl` |
+| Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.12 dB | `make crx-accuracy-rtl` |
+| Floating-point model's own penalty with its default steps | | 0.37 dB on AWGN, 0.55 dB on the reference channel | `make crx-accuracy` |
 | End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
 
 ### Known issues of the receiver
 
 | Item | Reason |
 |---|---|
-| Not released | The receiver meets neither its end-to-end nor its penalty target yet, and its layout, formal proofs and coverage are not run (rows below). |
+| Not released | The receiver misses its end-to-end target and the clock by 20 ps, and its layout, formal proofs and coverage are not run (rows below). |
 | 400 MHz missed by 20 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps and then -20.2 ps (TNS -324 ps, 16 endpoints) after the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
 | End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
-| Implementation penalty | The floating-point model of the same algorithms needs 0.55 dB over theory on the reference channel, over the 0.5 dB target (0.37 dB on AWGN); see `doc/crx_accuracy.rst` for what was measured on the RTL. |
+| Lock losses near BER 1e-2 | In the accuracy sweep one of 55 runs on the RTL lost lock (reference channel, 13.75 dB, seed 2), and on an earlier RTL two AWGN runs at 13 and 13.5 dB did, which were not rerun. The acquisition target is at 16 dB, where no run lost lock. |
+| A word output partly erased while unlocked | In one accuracy run at 13.5 dB (`tools/sim.sh crx_top_accuracy 2 +channel=awgn +esn0_cdb=1350 +measure_words=6000`, on an earlier RTL) the word released at a lock loss left with 3 of 8 erase flags while `crx_lock` was already low; the model agrees with the RTL, so the interface chapter's rule for the word at which lock drops needs settling. This test is not in `make test`. |
+| Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
 | Throughput at three settings | Only one 50,000-word run is in the suite (`crx_top_long`); the other settings run 10,000 to 27,000 words. |
 | presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
 | SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
