@@ -935,14 +935,21 @@ the synthesis memory limit for them. No receiver unit has been laid out.
      - 287,611
      - cross product of the frequency detector's second squaring, 16
        endpoints
+   * - 4
+     - -20.9
+     - -324
+     - +57
+     - 2,011,896
+     - 276,399
+     - 287,346
+     - the same 16 endpoints
 
 Between the runs the failing paths were pipelined in the RTL: the phase
 search's rotations and metrics, the adaptation's gradient products and
 accumulators, the frequency detector's squares and CORDIC, the equalizer's
 products and the demapper's noise window and scale multiply (split over two
 stages, one cycle of latency). Each run took 6 to 12 minutes on 4 threads
-of a shared machine, with a peak of about 4.9 GB. Run 3 is on the RTL of
-this landing but for the last pilot-unit changes (the waiting-output check
-and the loss-of-signal hold of the acquisition count), which do not touch
-the failing paths. The clock is missed by 20.2 ps, and the README lists it
-among the receiver's known issues.
+of a shared machine, with a peak of about 4.9 GB. Run 4 is on the RTL of
+this landing, with the pilot unit's last changes (the waiting-output check
+and the loss-of-signal hold of the acquisition count). The clock is missed
+by 20.9 ps, and the README lists it among the receiver's known issues.

@@ -252,14 +252,15 @@ those of the receiver's plan.
 | Fixed point against the floating-point model of the same algorithms at BER 1e-2 | within 0.15 dB | AWGN +0.02 dB; reference channel -0.06 dB over the float model's seeds 1, 2 and 5 (its seeds 3 and 4 never reach 1e-2) | `make crx-accuracy-rtl` |
 | Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.12 dB | `make crx-accuracy-rtl` |
 | Floating-point model's own penalty with its default steps | | 0.37 dB on AWGN, 0.55 dB on the reference channel | `make crx-accuracy` |
+| Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | -20.9 ps, TNS -324 ps (16 endpoints), 2,011,896 cells, 276,399 flops, 287,346 um², layout estimate +57 ps | `make synth-crx` |
 | End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
 
 ### Known issues of the receiver
 
 | Item | Reason |
 |---|---|
-| Not released | The receiver misses its end-to-end target and the clock by 20 ps, and its layout, formal proofs and coverage are not run (rows below). |
-| 400 MHz missed by 20 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps and then -20.2 ps (TNS -324 ps, 16 endpoints) after the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
+| Not released | The receiver misses its end-to-end target and the clock by 21 ps, and its layout, formal proofs and coverage are not run (rows below). |
+| 400 MHz missed by 21 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps, -20.2 ps and, on the RTL of this landing, -20.9 ps (TNS -324 ps, 16 endpoints) as the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
 | End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
 | Lock losses near BER 1e-2 | In the accuracy sweep one of 55 runs on the RTL lost lock (reference channel, 13.75 dB, seed 2), and on an earlier RTL two AWGN runs at 13 and 13.5 dB did, which were not rerun. The acquisition target is at 16 dB, where no run lost lock. |
 | A word output partly erased while unlocked | In one accuracy run at 13.5 dB (`tools/sim.sh crx_top_accuracy 2 +channel=awgn +esn0_cdb=1350 +measure_words=6000`, on an earlier RTL) the word released at a lock loss left with 3 of 8 erase flags while `crx_lock` was already low; the model agrees with the RTL, so the interface chapter's rule for the word at which lock drops needs settling. This test is not in `make test`. |
