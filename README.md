@@ -253,6 +253,7 @@ those of the receiver's plan.
 | Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.12 dB | `make crx-accuracy-rtl` |
 | Floating-point model's own penalty with its default steps | | 0.37 dB on AWGN, 0.55 dB on the reference channel | `make crx-accuracy` |
 | Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | -20.9 ps, TNS -324 ps (16 endpoints), 2,011,896 cells, 276,399 flops, 287,346 um², layout estimate +57 ps | `make synth-crx` |
+| Receiver mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (R03, R16), 2 waived (R05, R12) | `make mutants` |
 | End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
 
 ### Known issues of the receiver
