@@ -113,6 +113,8 @@ class imt_crx_test;
       env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(cma_words)});
     if ($value$plusargs("freq_loop=%h", setting)) env.apb.write(CRX_REG_FREQ_LOOP, setting);
     if ($value$plusargs("bps_limit=%d", setting)) env.apb.write(CRX_REG_PHASE, setting);
+    if ($value$plusargs("pilot_reg=%h", setting)) env.apb.write(CRX_REG_PILOT, setting);
+    if ($value$plusargs("adapt_reg=%h", setting)) env.apb.write(CRX_REG_ADAPT, setting);
     start_cycle = env.cycle;
     start_time = $time;
     env.drv.enabled = 1;

@@ -78,11 +78,11 @@ The ports, registers, timing and resets are specified in `doc/interface.rst`.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, include files and `.f` file lists (`rtl/imt_top.f` is the whole design) |
+| `rtl/` | RTL, include files and `.f` file lists (`rtl/imt_top.f` is the whole FEC, `rtl/imt_crx_top.f` the whole receiver) |
 | `dv/` | reference model, testbenches, bound checkers, Python checks, test lists, mutants, gate-level testbenches |
 | `doc/` | specification and design notes in reStructuredText |
 | `syn/` | constraints and layout settings |
-| `sw/` | `imt_regs.h`, the register header for software |
+| `sw/` | `imt_regs.h` and `imt_crx_regs.h`, the register headers for software |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools; see `tools/README.rst` |
 | `scripts/` | regression runner, mutant table, coverage, layout report, code-table generator |
 
@@ -230,6 +230,15 @@ bit-exact unit chapters (`doc/crx_fir.rst`, `crx_nco.rst`, `crx_bps.rst`,
 contract between the units in `doc/crx_microarchitecture.rst`, the test plan
 in `doc/crx_verification.rst` and the accuracy runs in
 `doc/crx_accuracy.rst`. Its RTL is `rtl/imt_crx_top.f`.
+
+`make ci` lints, elaborates and tests the receiver beside the FEC: its unit,
+model and top-level tests are in `dv/tests.list`, its Python checks (pilot
+sequences, constant tables, LLR formulas and a short floating-point run) in
+`make pycheck`, and its 30 mutants in `make mutants`. These receiver targets
+run outside CI: `make synth-crx` (the whole receiver), `make crx-accuracy`
+(the floating-point model's curves) and `make crx-accuracy-rtl` (the RTL's
+BER curves on AWGN and the reference channel and the tracking point, about
+25 minutes on 4 jobs).
 
 ### Measured results
 
