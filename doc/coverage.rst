@@ -65,7 +65,9 @@ the call.
 
 The all-zero runs from start rows 16 to 127 and at LLR magnitude 4 take the
 same lines and branch arms as top_zero_rows0, at other start rows, so
-``make coverage`` leaves them out to keep CI within its time. Their cover
+``make coverage`` leaves them out to keep CI within its time. The CI call on
+commit cb5061a without them counted the same 869 of 870 lines and 628 of 628
+branch arms as the call with all 48 runs in Results. Their cover
 points still count, from their runs in ``make test``.
 
 What is counted

@@ -129,7 +129,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order, 2,014 to 2,024 blocks at each of five settings, 0 payload errors | `make test` (top_long, top_long_s1 to s4) |
+| Blocks out of 2,000 back-to-back blocks, clean channel | every block, no input cycle dropped | every framed block out once and in order, 2,014 to 2,024 blocks at each of five settings, 0 payload errors | `make long` (top_long, top_long_s1 to s4, then run by `make test`) |
 | Latency, last input bit to first output word | constant | 316 cycles on every block of every top-level test | `make test` |
 | Latency, first input bit to first output word | at most 480 | 418 or 419 cycles | `make test` (top_latency) |
 | Clean blocks with one erasure burst of up to 256 bits | zero output errors | 24 of 24 payloads exact; the 9 blocks with at most 99 erased positions clean, the 15 with more low-confidence (interface specification, "Low confidence") | `make test` (top_erasure) |
@@ -148,16 +148,35 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
-| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea) | `make coverage` (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
+| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a) | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
-| CI wall time, all CI targets | ten minutes aimed, half an hour with the sign-off targets | 39 minutes (2,331 s for `.ci/run` on a clean clone of 3670707 with an empty HOME, 8 cores, coverage included, every step passed); the half-hour aim is not met | `make ci` |
+| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | not met as measured: 106 minutes (6,377 s, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`, commit cb5061a) and 79 minutes (4,716 s) on 6 processors (`taskset -c 2-7`, 6 jobs, commit 98db9c6, standing in for the 8-processor run). Both ran side by side on clean clones with an empty HOME, on the shared 8-core machine at a load average of 24 to 50 from other work, so both are upper bounds. Step times are in the known issues. | `make ci` |
+
+The CI runs above printed these step times. The two lanes run side by side, so
+the total is less than the sum of the steps. Before the lanes, pinning and
+shortened runs, `make test` alone took 861 s of wall and 5,261 s of
+processor time on 8 processors of the same loaded machine (commit c5651c9).
+
+| Step | 2 processors, wall (s) | 2 processors, processor (s) | 6 processors, wall (s) | 6 processors, processor (s) |
+|---|---|---|---|---|
+| lint | 140 | 70 | 150 | 68 |
+| test | 3,249 | 2,467 | 2,118 | 2,456 |
+| pycheck | 210 | 162 | 84 | 152 |
+| elab | 7 | 3 | 3 | 3 |
+| coverage | 2,767 | 3,735 | 2,356 | 3,847 |
+| formal | 114 | 80 | 94 | 79 |
+| equiv | 3,617 | 2,282 | 3,089 | 2,460 |
+| mutants | 258 | 265 | 155 | 300 |
+| all of `.ci/run` | 6,377 | 9,064 | 4,716 | 9,365 |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI takes longer than its aim | `.ci/run` took 39 minutes on the release, over the half-hour aim. Its coverage step took 803 s of that; the other steps were not timed one by one. |
+| CI over its time limits as measured | On the loaded machine `make ci` took 106 minutes (6,377 s) on 2 processors and 79 minutes (4,716 s) on 6, over the 100 and 30 minutes that the project allows. The equivalence proofs of the surviving mutants take a quarter of the processor time, because eqy proves every partition of the unit (about 2,200 to 5,300 partitions for M12, M16, M25 and M29), most of which the mutant does not touch. The coverage builds run one at a time on 2 processors, each on both, and wait for the single-threaded Verilator front end. Moving lint, pycheck and elab to the proof lane would start coverage about 6 minutes earlier. None of these is done yet, and the receiver's tests have no time left until they are. |
+| Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
+| Coverage leaves out repeated all-zero runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. `make coverage-full` runs them all. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
