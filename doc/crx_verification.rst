@@ -412,6 +412,17 @@ it.
    * - crx_top_long
      - 50,000 gap-free words after lock on the reference channel
      - Throughput; long run
+   * - crx_top_long_s1, crx_top_long_s2
+     - The same at other register settings written before word 0
+       (``+pilot_reg=4320``: SLIP_CONFIRM 3; ``+adapt_reg=34cd0278``:
+       U_LOG2 2), at seeds 2 and 3
+     - Throughput at three settings; long run
+   * - crx_top_accuracy
+     - Acquisition at 20 dB, then the channel at the Es/N0 of
+       ``+esn0_cdb`` on AWGN or the reference channel, BER of unerased bits
+       over ``+measure_words`` words; run by ``make crx-accuracy-rtl``,
+       not by ``make test``
+     - Lock held, at least 200,000 bits counted, a parseable result line
    * - crx_system
      - FEC transmit, the channel (coded bits as the data symbols' bits, 20
        dB, DGD 30 ps, 200 kHz), the receiver and FEC receive
@@ -495,6 +506,10 @@ cycles and every output word and register read equalled the model.
      - pass: lock at word 8,545, then 50,000 gap-free words, every word
        out once, in order, equal to the model, lock held
      - 58,544
+   * - crx_top_long_s1, crx_top_long_s2
+     - pass: the same at SLIP_CONFIRM 3 and at U_LOG2 2, lock held, no
+       failed region
+     - 58,544 each
    * - crx_top_acquire
      - pass: lock at word 8,545 (target 40,000)
      - 10,544

@@ -268,7 +268,7 @@ those of the receiver's plan.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Output words against the reference model | every word equal | every output word, erase flag and register read equal in every top-level test (10,000 to 58,500 words each) | `make test` (crx_top_*) |
-| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,543 of 58,543 words out in order at one setting (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz); other settings run 10,000 to 27,000 words | `make test` (crx_top_long and the other crx_top tests) |
+| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,543 or 58,544 words out in order at each of three settings (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz: the reset registers; SLIP_CONFIRM 3; U = 4), 50,036 of them locked, no lock loss | `make test` (crx_top_long, crx_top_long_s1, crx_top_long_s2) |
 | Latency | constant, at most 64 cycles from word w with gap-free input | 31 cycles after input word w+5 in every run, so 36 cycles from word w gap-free; the same with valid gaps | `make test` (bound checker of every crx_top test) |
 | Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words | `make test` (crx_top_gaps) |
 | Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,544 at 230 MHz with a random state and on the principal states at DGD 30 ps, and after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_principal, crx_top_los_return) |
@@ -294,7 +294,6 @@ those of the receiver's plan.
 | Lock losses near BER 1e-2 | In the accuracy sweep one of 55 runs on the RTL lost lock (reference channel, 13.75 dB, seed 2), and on an earlier RTL two AWGN runs at 13 and 13.5 dB did, which were not rerun. The acquisition target is at 16 dB, where no run lost lock. |
 | A word output partly erased while unlocked | In one accuracy run at 13.5 dB (`tools/sim.sh crx_top_accuracy 2 +channel=awgn +esn0_cdb=1350 +measure_words=6000`, on an earlier RTL) the word released at a lock loss left with 3 of 8 erase flags while `crx_lock` was already low; the model agrees with the RTL, so the interface chapter's rule for the word at which lock drops needs settling. This test is not in `make test`. |
 | Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
-| Throughput at three settings | Only one 50,000-word run is in the suite (`crx_top_long`); the other settings run 10,000 to 27,000 words. |
 | presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
 | SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
 | Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
