@@ -293,6 +293,7 @@ those of the receiver's plan.
 | End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
 | Lock losses near BER 1e-2 | In the accuracy sweep one of 55 runs on the RTL lost lock (reference channel, 13.75 dB, seed 2), and on an earlier RTL two AWGN runs at 13 and 13.5 dB did, which were not rerun. The acquisition target is at 16 dB, where no run lost lock. |
 | A word output partly erased while unlocked | In one accuracy run at 13.5 dB (`tools/sim.sh crx_top_accuracy 2 +channel=awgn +esn0_cdb=1350 +measure_words=6000`, on an earlier RTL) the word released at a lock loss left with 3 of 8 erase flags while `crx_lock` was already low; the model agrees with the RTL, so the interface chapter's rule for the word at which lock drops needs settling. This test is not in `make test`. |
+| Lock lost after relock at -500 MHz on another channel draw | The Verilator build of `crx_top_los_return` seed 1 draws another channel than the simulator (pilot lane 3, sampling phase 0.427 symbol, polarization angles 73.2, 36.5 and -34.5 degrees, DGD 30 ps at 63.6 degrees), relocks at word 16,830 after the 8,000 words of loss of signal and loses lock 37 words later on 4 disagreements; the model agrees with the RTL. The simulator's draw holds lock. This run is not in the suite, because the receiver is left out of `make coverage`. |
 | Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
 | presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
 | SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
