@@ -298,4 +298,4 @@ those of the receiver's plan.
 | presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
 | SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
 | Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
-| Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. The receiver's unit testbenches were run in Verilator with line coverage by their designers, outside CI. |
+| Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. One coverage run that included the receiver's runs (the CI run of b5e4439) counted 99.8% of the receiver's lines and 99.4% of its branch arms, but its Verilator draw of `crx_top_los_return` failed (row above), so the receiver was left out of `make coverage` and has no cover-point plan yet. |
