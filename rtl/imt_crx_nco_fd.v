@@ -26,7 +26,7 @@ module imt_crx_nco_fd (
   localparam integer PART_W = G_W + 2;
   localparam integer WORD_W = G_W + 4;
   localparam integer ACC_W = CRX_FD_ACC_W;
-  localparam integer LAST_STAGE = 9;
+  localparam integer LAST_STAGE = 10;
   localparam integer HALF_W = ACC_W / 2;
   localparam [5:0] LAST_OF_INTERVAL = 6'd63;
 
@@ -34,12 +34,12 @@ module imt_crx_nco_fd (
   reg     [CRX_TAG_W-1:0] fd_tag_q          [1:LAST_STAGE];
   reg     [ LAST_STAGE:1] fd_los_q;
   reg     [ LAST_STAGE:1] fd_first_q;
-  wire    [PAIRS*G_W-1:0] fd_g_re_f7;
-  wire    [PAIRS*G_W-1:0] fd_g_im_f7;
-  reg     [ 4*PART_W-1:0] fd_part_re_f8;
-  reg     [ 4*PART_W-1:0] fd_part_im_f8;
-  reg     [   WORD_W-1:0] fd_word_re_f9;
-  reg     [   WORD_W-1:0] fd_word_im_f9;
+  wire    [PAIRS*G_W-1:0] fd_g_re_f8;
+  wire    [PAIRS*G_W-1:0] fd_g_im_f8;
+  reg     [ 4*PART_W-1:0] fd_part_re_f9;
+  reg     [ 4*PART_W-1:0] fd_part_im_f9;
+  reg     [   WORD_W-1:0] fd_word_re_f10;
+  reg     [   WORD_W-1:0] fd_word_im_f10;
   wire    [    ACC_W-1:0] fd_word_re_ext;
   wire    [    ACC_W-1:0] fd_word_im_ext;
   reg                     fd_acc_valid_q;
@@ -104,52 +104,53 @@ module imt_crx_nco_fd (
           .valid_f4(fd_valid_q[4]),
           .valid_f5(fd_valid_q[5]),
           .valid_f6(fd_valid_q[6]),
-          .g_re_f7(fd_g_re_f7[index*G_W+:G_W]),
-          .g_im_f7(fd_g_im_f7[index*G_W+:G_W])
+          .valid_f7(fd_valid_q[7]),
+          .g_re_f8(fd_g_re_f8[index*G_W+:G_W]),
+          .g_im_f8(fd_g_im_f8[index*G_W+:G_W])
       );
     end
   endgenerate
 
   // Add the pairs in groups of four
   always @(posedge clk) begin
-    if (fd_valid_q[7]) begin
+    if (fd_valid_q[8]) begin
       for (part = 0; part < 4; part = part + 1) begin : group
         reg [PART_W-1:0] sum_re, sum_im;
         reg [G_W-1:0] term_re, term_im;
         sum_re = {PART_W{1'b0}};
         sum_im = {PART_W{1'b0}};
         for (pair = 4 * part; pair < 4 * part + 4; pair = pair + 1) begin
-          term_re = fd_g_re_f7[pair*G_W+:G_W];
-          term_im = fd_g_im_f7[pair*G_W+:G_W];
+          term_re = fd_g_re_f8[pair*G_W+:G_W];
+          term_im = fd_g_im_f8[pair*G_W+:G_W];
           sum_re  = sum_re + {{(PART_W - G_W) {term_re[G_W-1]}}, term_re};
           sum_im  = sum_im + {{(PART_W - G_W) {term_im[G_W-1]}}, term_im};
         end
-        fd_part_re_f8[part*PART_W+:PART_W] <= sum_re;
-        fd_part_im_f8[part*PART_W+:PART_W] <= sum_im;
+        fd_part_re_f9[part*PART_W+:PART_W] <= sum_re;
+        fd_part_im_f9[part*PART_W+:PART_W] <= sum_im;
       end
     end
   end
 
   // Add the groups
   always @(posedge clk) begin
-    if (fd_valid_q[8]) begin : word
+    if (fd_valid_q[9]) begin : word
       reg [WORD_W-1:0] sum_re, sum_im;
       reg [PART_W-1:0] term_re, term_im;
       sum_re = {WORD_W{1'b0}};
       sum_im = {WORD_W{1'b0}};
       for (part = 0; part < 4; part = part + 1) begin
-        term_re = fd_part_re_f8[part*PART_W+:PART_W];
-        term_im = fd_part_im_f8[part*PART_W+:PART_W];
+        term_re = fd_part_re_f9[part*PART_W+:PART_W];
+        term_im = fd_part_im_f9[part*PART_W+:PART_W];
         sum_re  = sum_re + {{(WORD_W - PART_W) {term_re[PART_W-1]}}, term_re};
         sum_im  = sum_im + {{(WORD_W - PART_W) {term_im[PART_W-1]}}, term_im};
       end
-      fd_word_re_f9 <= sum_re;
-      fd_word_im_f9 <= sum_im;
+      fd_word_re_f10 <= sum_re;
+      fd_word_im_f10 <= sum_im;
     end
   end
 
-  assign fd_word_re_ext = {{(ACC_W - WORD_W) {fd_word_re_f9[WORD_W-1]}}, fd_word_re_f9};
-  assign fd_word_im_ext = {{(ACC_W - WORD_W) {fd_word_im_f9[WORD_W-1]}}, fd_word_im_f9};
+  assign fd_word_re_ext = {{(ACC_W - WORD_W) {fd_word_re_f10[WORD_W-1]}}, fd_word_re_f10};
+  assign fd_word_im_ext = {{(ACC_W - WORD_W) {fd_word_im_f10[WORD_W-1]}}, fd_word_im_f10};
 
   assign fd_acc_re_hi_next = ({HALF_W{!fd_acc_first_q}} & fd_acc_re_hi) + fd_word_re_hi
       + {{(HALF_W - 1) {1'b0}}, fd_acc_re_carry};

@@ -11,8 +11,9 @@ module imt_crx_nco_fd_pair (
     input  wire        valid_f4,
     input  wire        valid_f5,
     input  wire        valid_f6,
-    output reg  [22:0] g_re_f7,
-    output reg  [22:0] g_im_f7
+    input  wire        valid_f7,
+    output reg  [22:0] g_re_f8,
+    output reg  [22:0] g_im_f8
 );
 
   `include "imt_crx_params.vh"
@@ -28,9 +29,10 @@ module imt_crx_nco_fd_pair (
   localparam integer D_LO_P_W = D_W + SPLIT + 1;
   localparam integer D_SQ_W = 2 * D_W + 1;
   localparam integer E_W = CRX_FD_SQ_W;
-  localparam integer E_HI_W = E_W - SPLIT;
-  localparam integer E_HI_P_W = E_W + E_HI_W;
-  localparam integer E_LO_P_W = E_W + SPLIT + 1;
+  localparam integer SLICE = 5;
+  localparam integer E_TOP_W = E_W - 2 * SLICE;
+  localparam integer E_P_W = E_W + SLICE + 1;
+  localparam integer E_PROD_W = 2 * E_W;
   localparam integer E_SQ_W = 2 * E_W + 1;
   localparam integer G_W = CRX_FD_QUAD_W;
   localparam integer E_SHIFT = CRX_FD_SQ_SHIFT;
@@ -68,34 +70,45 @@ module imt_crx_nco_fd_pair (
   reg signed  [     D_SQ_W-1:0] fd_d_twice_f3;
   reg signed  [        E_W-1:0] fd_e_re_f4;
   reg signed  [        E_W-1:0] fd_e_im_f4;
-  reg signed  [   E_HI_P_W-1:0] fd_ere_hi_f5;
-  reg signed  [   E_LO_P_W-1:0] fd_ere_lo_f5;
-  reg signed  [   E_HI_P_W-1:0] fd_eim_hi_f5;
-  reg signed  [   E_LO_P_W-1:0] fd_eim_lo_f5;
-  reg signed  [   E_HI_P_W-1:0] fd_ecross_hi_f5;
-  reg signed  [   E_LO_P_W-1:0] fd_ecross_lo_f5;
-  reg signed  [     E_SQ_W-1:0] fd_e_diff_f6;
-  reg signed  [     E_SQ_W-1:0] fd_e_twice_f6;
+  reg signed  [      E_P_W-1:0] fd_ere_top_f5;
+  reg signed  [      E_P_W-1:0] fd_ere_mid_f5;
+  reg signed  [      E_P_W-1:0] fd_ere_low_f5;
+  reg signed  [      E_P_W-1:0] fd_eim_top_f5;
+  reg signed  [      E_P_W-1:0] fd_eim_mid_f5;
+  reg signed  [      E_P_W-1:0] fd_eim_low_f5;
+  reg signed  [      E_P_W-1:0] fd_ecross_top_f5;
+  reg signed  [      E_P_W-1:0] fd_ecross_mid_f5;
+  reg signed  [      E_P_W-1:0] fd_ecross_low_f5;
+  reg signed  [   E_PROD_W-1:0] fd_ere_sq_f6;
+  reg signed  [   E_PROD_W-1:0] fd_eim_sq_f6;
+  reg signed  [   E_PROD_W-1:0] fd_ecross_f6;
+  reg signed  [     E_SQ_W-1:0] fd_e_diff_f7;
+  reg signed  [     E_SQ_W-1:0] fd_e_twice_f7;
   wire signed [     D_HI_W-1:0] fd_d_re_hi;
   wire signed [     D_HI_W-1:0] fd_d_im_hi;
   wire signed [        SPLIT:0] fd_d_re_lo;
   wire signed [        SPLIT:0] fd_d_im_lo;
-  wire signed [     E_HI_W-1:0] fd_e_re_hi;
-  wire signed [     E_HI_W-1:0] fd_e_im_hi;
-  wire signed [        SPLIT:0] fd_e_re_lo;
-  wire signed [        SPLIT:0] fd_e_im_lo;
+  wire signed [    E_TOP_W-1:0] fd_e_re_top;
+  wire signed [    E_TOP_W-1:0] fd_e_im_top;
+  wire signed [        SLICE:0] fd_e_re_mid;
+  wire signed [        SLICE:0] fd_e_im_mid;
+  wire signed [        SLICE:0] fd_e_re_low;
+  wire signed [        SLICE:0] fd_e_im_low;
   wire signed [     D_SQ_W-1:0] fd_re_hi_ext;
   wire signed [     D_SQ_W-1:0] fd_re_lo_ext;
   wire signed [     D_SQ_W-1:0] fd_im_hi_ext;
   wire signed [     D_SQ_W-1:0] fd_im_lo_ext;
   wire signed [     D_SQ_W-1:0] fd_cross_hi_ext;
   wire signed [     D_SQ_W-1:0] fd_cross_lo_ext;
-  wire signed [     E_SQ_W-1:0] fd_ere_hi_ext;
-  wire signed [     E_SQ_W-1:0] fd_ere_lo_ext;
-  wire signed [     E_SQ_W-1:0] fd_eim_hi_ext;
-  wire signed [     E_SQ_W-1:0] fd_eim_lo_ext;
-  wire signed [     E_SQ_W-1:0] fd_ecross_hi_ext;
-  wire signed [     E_SQ_W-1:0] fd_ecross_lo_ext;
+  wire signed [   E_PROD_W-1:0] fd_ere_top_ext;
+  wire signed [   E_PROD_W-1:0] fd_ere_mid_ext;
+  wire signed [   E_PROD_W-1:0] fd_ere_low_ext;
+  wire signed [   E_PROD_W-1:0] fd_eim_top_ext;
+  wire signed [   E_PROD_W-1:0] fd_eim_mid_ext;
+  wire signed [   E_PROD_W-1:0] fd_eim_low_ext;
+  wire signed [   E_PROD_W-1:0] fd_ecross_top_ext;
+  wire signed [   E_PROD_W-1:0] fd_ecross_mid_ext;
+  wire signed [   E_PROD_W-1:0] fd_ecross_low_ext;
   // The bits below each rounding point are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [     D_SQ_W-1:0] fd_d_diff_biased;
@@ -184,51 +197,69 @@ module imt_crx_nco_fd_pair (
     end
   end
 
-  // Square again in two halves
-  assign fd_e_re_hi = fd_e_re_f4[E_W-1:SPLIT];
-  assign fd_e_im_hi = fd_e_im_f4[E_W-1:SPLIT];
-  assign fd_e_re_lo = {1'b0, fd_e_re_f4[SPLIT-1:0]};
-  assign fd_e_im_lo = {1'b0, fd_e_im_f4[SPLIT-1:0]};
+  // Square again in three slices, so that each product is short enough for one cycle
+  assign fd_e_re_top = fd_e_re_f4[E_W-1:2*SLICE];
+  assign fd_e_im_top = fd_e_im_f4[E_W-1:2*SLICE];
+  assign fd_e_re_mid = {1'b0, fd_e_re_f4[2*SLICE-1:SLICE]};
+  assign fd_e_im_mid = {1'b0, fd_e_im_f4[2*SLICE-1:SLICE]};
+  assign fd_e_re_low = {1'b0, fd_e_re_f4[SLICE-1:0]};
+  assign fd_e_im_low = {1'b0, fd_e_im_f4[SLICE-1:0]};
 
   always @(posedge clk) begin
     if (valid_f4) begin
-      fd_ere_hi_f5    <= fd_e_re_f4 * fd_e_re_hi;
-      fd_ere_lo_f5    <= fd_e_re_f4 * fd_e_re_lo;
-      fd_eim_hi_f5    <= fd_e_im_f4 * fd_e_im_hi;
-      fd_eim_lo_f5    <= fd_e_im_f4 * fd_e_im_lo;
-      fd_ecross_hi_f5 <= fd_e_re_f4 * fd_e_im_hi;
-      fd_ecross_lo_f5 <= fd_e_re_f4 * fd_e_im_lo;
+      fd_ere_top_f5    <= fd_e_re_f4 * fd_e_re_top;
+      fd_ere_mid_f5    <= fd_e_re_f4 * fd_e_re_mid;
+      fd_ere_low_f5    <= fd_e_re_f4 * fd_e_re_low;
+      fd_eim_top_f5    <= fd_e_im_f4 * fd_e_im_top;
+      fd_eim_mid_f5    <= fd_e_im_f4 * fd_e_im_mid;
+      fd_eim_low_f5    <= fd_e_im_f4 * fd_e_im_low;
+      fd_ecross_top_f5 <= fd_e_re_f4 * fd_e_im_top;
+      fd_ecross_mid_f5 <= fd_e_re_f4 * fd_e_im_mid;
+      fd_ecross_low_f5 <= fd_e_re_f4 * fd_e_im_low;
     end
   end
 
-  assign fd_ere_hi_ext = {
-    {(E_SQ_W - E_HI_P_W - SPLIT) {fd_ere_hi_f5[E_HI_P_W-1]}}, fd_ere_hi_f5, {SPLIT{1'b0}}
+  // Join the slices
+  assign fd_ere_top_ext = {fd_ere_top_f5, {(2 * SLICE) {1'b0}}};
+  assign fd_eim_top_ext = {fd_eim_top_f5, {(2 * SLICE) {1'b0}}};
+  assign fd_ecross_top_ext = {fd_ecross_top_f5, {(2 * SLICE) {1'b0}}};
+  assign fd_ere_mid_ext = {
+    {(E_PROD_W - E_P_W - SLICE) {fd_ere_mid_f5[E_P_W-1]}}, fd_ere_mid_f5, {SLICE{1'b0}}
   };
-  assign fd_eim_hi_ext = {
-    {(E_SQ_W - E_HI_P_W - SPLIT) {fd_eim_hi_f5[E_HI_P_W-1]}}, fd_eim_hi_f5, {SPLIT{1'b0}}
+  assign fd_eim_mid_ext = {
+    {(E_PROD_W - E_P_W - SLICE) {fd_eim_mid_f5[E_P_W-1]}}, fd_eim_mid_f5, {SLICE{1'b0}}
   };
-  assign fd_ecross_hi_ext = {
-    {(E_SQ_W - E_HI_P_W - SPLIT) {fd_ecross_hi_f5[E_HI_P_W-1]}}, fd_ecross_hi_f5, {SPLIT{1'b0}}
+  assign fd_ecross_mid_ext = {
+    {(E_PROD_W - E_P_W - SLICE) {fd_ecross_mid_f5[E_P_W-1]}}, fd_ecross_mid_f5, {SLICE{1'b0}}
   };
-  assign fd_ere_lo_ext = {{(E_SQ_W - E_LO_P_W) {fd_ere_lo_f5[E_LO_P_W-1]}}, fd_ere_lo_f5};
-  assign fd_eim_lo_ext = {{(E_SQ_W - E_LO_P_W) {fd_eim_lo_f5[E_LO_P_W-1]}}, fd_eim_lo_f5};
-  assign fd_ecross_lo_ext = {{(E_SQ_W - E_LO_P_W) {fd_ecross_lo_f5[E_LO_P_W-1]}}, fd_ecross_lo_f5};
+  assign fd_ere_low_ext = {{(E_PROD_W - E_P_W) {fd_ere_low_f5[E_P_W-1]}}, fd_ere_low_f5};
+  assign fd_eim_low_ext = {{(E_PROD_W - E_P_W) {fd_eim_low_f5[E_P_W-1]}}, fd_eim_low_f5};
+  assign fd_ecross_low_ext = {{(E_PROD_W - E_P_W) {fd_ecross_low_f5[E_P_W-1]}}, fd_ecross_low_f5};
 
   always @(posedge clk) begin
     if (valid_f5) begin
-      fd_e_diff_f6  <= fd_ere_hi_ext + fd_ere_lo_ext - fd_eim_hi_ext - fd_eim_lo_ext;
-      fd_e_twice_f6 <= (fd_ecross_hi_ext + fd_ecross_lo_ext) <<< 1;
+      fd_ere_sq_f6 <= fd_ere_top_ext + fd_ere_mid_ext + fd_ere_low_ext;
+      fd_eim_sq_f6 <= fd_eim_top_ext + fd_eim_mid_ext + fd_eim_low_ext;
+      fd_ecross_f6 <= fd_ecross_top_ext + fd_ecross_mid_ext + fd_ecross_low_ext;
+    end
+  end
+
+  // Take the difference and the doubled cross product
+  always @(posedge clk) begin
+    if (valid_f6) begin
+      fd_e_diff_f7  <= {fd_ere_sq_f6[E_PROD_W-1], fd_ere_sq_f6} - {fd_eim_sq_f6[E_PROD_W-1], fd_eim_sq_f6};
+      fd_e_twice_f7 <= {fd_ecross_f6, 1'b0};
     end
   end
 
   // Round by 2^10 half away from zero
-  assign fd_e_diff_biased = fd_e_diff_f6 + G_HALF - {{(E_SQ_W - 1) {1'b0}}, fd_e_diff_f6[E_SQ_W-1]};
-  assign fd_e_twice_biased = fd_e_twice_f6 + G_HALF - {{(E_SQ_W - 1) {1'b0}}, fd_e_twice_f6[E_SQ_W-1]};
+  assign fd_e_diff_biased = fd_e_diff_f7 + G_HALF - {{(E_SQ_W - 1) {1'b0}}, fd_e_diff_f7[E_SQ_W-1]};
+  assign fd_e_twice_biased = fd_e_twice_f7 + G_HALF - {{(E_SQ_W - 1) {1'b0}}, fd_e_twice_f7[E_SQ_W-1]};
 
   always @(posedge clk) begin
-    if (valid_f6) begin
-      g_re_f7 <= fd_e_diff_biased[G_SHIFT+G_W-1:G_SHIFT];
-      g_im_f7 <= fd_e_twice_biased[G_SHIFT+G_W-1:G_SHIFT];
+    if (valid_f7) begin
+      g_re_f8 <= fd_e_diff_biased[G_SHIFT+G_W-1:G_SHIFT];
+      g_im_f8 <= fd_e_twice_biased[G_SHIFT+G_W-1:G_SHIFT];
     end
   end
 
