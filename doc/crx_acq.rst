@@ -70,6 +70,9 @@ Ports
    * - ``acq_state[1:0]``, ``acq_locked``
      - out
      - State, and 1 when it is LOCKED
+   * - ``acq_out_locked``
+     - out
+     - ``acq_locked`` delayed to the output words, drives ``crx_lock``
    * - ``acq_restart``, ``acq_reinit_all``, ``acq_reinit_y``, ``acq_freq_reload``
      - out
      - One-cycle decisions
@@ -87,6 +90,12 @@ the cycle after ``pil_ev_valid`` and nowhere else. The pilot unit sees the
 new state at its next release, also with gap-free input. The one-cycle
 outputs of release w are the decisions of word w in the sense of the word
 timing rules of the chapter "Receiver microarchitecture".
+
+``acq_out_locked`` is ``acq_locked`` delayed by CRX_DEM_LAT + 1 cycles, the
+time from a release (``pil_ev_valid``) to the cycle in which the released
+word is on ``crx_out``. With each output word it therefore shows the state
+in which that word was released, and it changes in the cycle after the
+word whose events changed the state. The datapath reset clears it.
 
 Counters
 --------
@@ -184,7 +193,7 @@ Reset values
 ------------
 
 After the datapath reset the state is CMA, all counters and the loss
-window are 0 and every one-cycle output is 0.
+window are 0, and every one-cycle output and ``acq_out_locked`` are 0.
 
 Verification
 ------------

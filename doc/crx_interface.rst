@@ -92,7 +92,7 @@ Ports
    * - crx_lock
      - out
      - 1
-     - The receiver is locked (acquisition state LOCKED)
+     - The word on crx_out was released in the acquisition state LOCKED
 
 Signal format
 -------------
@@ -156,22 +156,34 @@ Acquisition and lock
 After the datapath reset the receiver adapts its equalizer blindly (CMA),
 then finds the pilot lane of each equalizer output (LANE), aligns the two
 outputs to one lane, locks PRBS checkers on the pilots (SYNC) and then runs
-decision directed (LOCKED), where ``crx_lock`` is high. The chapter
-"Acquisition control" gives the states, their word counts and timeouts.
-While the receiver is not LOCKED every output word is erased whole: all
-eight flags are set and every LLR is 0.
+decision directed (LOCKED). The chapter "Acquisition control" gives the
+states, their word counts and timeouts.
+
+Every word is released by the pilot unit in one acquisition state, the state
+after the events of the word before it, and a word released in any state
+other than LOCKED is erased whole: all eight flags are set and every LLR is
+0. ``crx_lock`` travels with the output words. With every output word it
+shows whether that word was released in LOCKED, so every word that leaves
+while ``crx_lock`` is low is erased whole. The events of a word can change
+the state, and ``crx_lock`` then changes in the cycle after that word
+leaves. The word whose events drop lock therefore leaves with ``crx_lock``
+high and erased only by the rules of a LOCKED word, and the sync word that
+gains lock leaves erased whole with ``crx_lock`` low. Between output words
+``crx_lock`` holds, except for that one change. The STATUS register and the
+LOCK_GAIN and LOCK_LOSS interrupt events follow the state itself, which
+changes seven cycles before ``crx_lock``.
 
 Erasures
 --------
 
 An erased data symbol has its eight LLRs set to 0, and every erase flag
-whose 20 lanes hold an erased LLR is set. Whole words are erased when the
-receiver is not locked, when the word carries loss of signal or more
-saturated samples than SAT_LIMIT, or when the phase search flags its metric
-as an outlier. While locked, the pilot unit decides regions of 20 data
-symbols between consecutive pilots and erases a region unless the pilots on
-both its sides agree with the tracked quadrant (chapter "Pilot unit",
-section "Regions and erasures"). A confirmed slip erases one region, at
+whose 20 lanes hold an erased LLR is set. Whole words are erased when they
+are released in a state other than LOCKED, when the word carries loss of
+signal or more saturated samples than SAT_LIMIT, or when the phase search
+flags its metric as an outlier. In words released in LOCKED, the pilot
+unit decides regions of 20 data symbols between consecutive pilots and
+erases a region unless the pilots on both its sides agree with the tracked
+quadrant (chapter "Pilot unit", section "Regions and erasures"). A confirmed slip erases one region, at
 most 180 lanes (9 flags over two output words), and an unconfirmed pilot
 disagreement erases the two regions around its pilot.
 
