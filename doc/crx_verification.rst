@@ -180,9 +180,8 @@ Scoreboard checks
      - Output word w leaves exactly CRX_OUT_LAT cycles after input word
        w + 5 was accepted, and that value never changes
    * - Unlocked words
-     - A word that the pilot unit released while unlocked is wholly erased
-       (flags 0xff, every LLR 0). It reaches the port 1 + CRX_DEM_LAT
-       cycles later, so ``crx_lock`` of that earlier cycle is used
+     - A word that leaves while ``crx_lock`` is low is wholly erased (flags
+       0xff, every LLR 0)
    * - LLR range
      - No lane holds -16
    * - crx_lock
@@ -243,10 +242,8 @@ Bound checker
 
 ``imt_crx_top_checker`` is bound to ``imt_crx_top`` and sees only its ports.
 It follows both reset synchronizers itself. Its parameter LATENCY is bound
-to CRX_OUT_LAT, the receiver's output latency (31), and LOCK_LEAD to
-1 + CRX_DEM_LAT (7): a word leaves the pilot unit one cycle after the
-release that sets the state for the next word, and then spends the
-demapper's latency. The testbench takes both from the same constants.
+to CRX_OUT_LAT, the receiver's output latency (31), which the testbench
+takes from the same constant.
 
 .. list-table::
    :header-rows: 1
@@ -261,18 +258,17 @@ demapper's latency. The testbench takes both from the same constants.
    * - a_out_known, a_out_data_known
      - Valid, lock and an output word are never unknown
    * - a_unlocked_erased
-     - Unlocked at release means wholly erased
+     - A word that leaves while ``crx_lock`` is low is wholly erased
+   * - a_lock_after_word
+     - ``crx_lock`` changes only in the cycle after an output word
    * - a_llr_range
      - No lane holds -16
    * - a_no_pready_in_reset, a_pready_in_access, a_pready_only_in_access,
        a_pslverr_with_pready, a_prdata_zero_outside_read
      - APB responses of the register chapter
 
-Both constants were checked against the design: crx_top_clean fails with
-LATENCY 32 (a_out_only_when_released) and with LOCK_LEAD 8
-(a_unlocked_erased, at the first locked word). A smaller lead is not
-distinguished by the runs so far, because the words around every lock loss
-were erased for their own reasons. The checkers of all ten units are bound
+LATENCY was checked against the design: crx_top_clean fails with LATENCY 32
+(a_out_only_when_released). The checkers of all ten units are bound
 in the same build.
 
 Constrained-random runs

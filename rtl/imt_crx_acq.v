@@ -21,18 +21,20 @@ module imt_crx_acq (
     input wire        pil_ev_disagree,
     input wire        pil_ev_slip,
 
-    output reg [1:0] acq_state,
-    output reg       acq_locked,
-    output reg       acq_restart,
-    output reg       acq_reinit_all,
-    output reg       acq_reinit_y,
-    output reg       acq_freq_reload,
-    output reg       acq_ev_lock_gain,
-    output reg       acq_ev_lock_loss
+    output reg  [1:0] acq_state,
+    output reg        acq_locked,
+    output wire       acq_out_locked,
+    output reg        acq_restart,
+    output reg        acq_reinit_all,
+    output reg        acq_reinit_y,
+    output reg        acq_freq_reload,
+    output reg        acq_ev_lock_gain,
+    output reg        acq_ev_lock_loss
 );
 
   `include "imt_crx_params.vh"
   `include "imt_crx_pilot.vh"
+  `include "imt_crx_demap.vh"
 
   localparam integer CNT_W = 16;
   localparam integer WIN_CNT_W = 7;
@@ -40,6 +42,7 @@ module imt_crx_acq (
   localparam [CRX_ST_W-1:0] ST_LANE = CRX_ST_LANE[CRX_ST_W-1:0];
   localparam [CRX_ST_W-1:0] ST_SYNC = CRX_ST_SYNC[CRX_ST_W-1:0];
   localparam [CRX_ST_W-1:0] ST_LOCKED = CRX_ST_LOCKED[CRX_ST_W-1:0];
+  localparam integer OUT_DELAY = CRX_DEM_LAT + 1;
 
   // Local settings, taken at commit words
   reg [CNT_W-1:0] cma_words_local;
@@ -208,5 +211,19 @@ module imt_crx_acq (
       acq_ev_lock_loss <= pil_ev_valid && st_locked && state_next != ST_LOCKED;
     end
   end
+
+  // Delay the lock state to the output word released in it: the word leaves the pilot unit
+  // one cycle after its release and then spends the demapper's latency
+  reg [OUT_DELAY-1:0] acq_out_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_out_line <= {OUT_DELAY{1'b0}};
+    end else begin
+      acq_out_line <= {acq_out_line[OUT_DELAY-2:0], acq_locked};
+    end
+  end
+
+  assign acq_out_locked = acq_out_line[OUT_DELAY-1];
 
 endmodule

@@ -149,6 +149,7 @@ module imt_crx_top (
   // Acquisition control
   wire [                  CRX_ST_W-1:0] acq_state;
   wire                                  acq_locked;
+  wire                                  acq_out_locked;
   wire                                  acq_restart;
   wire                                  acq_reinit_all;
   wire                                  acq_reinit_y;
@@ -324,6 +325,7 @@ module imt_crx_top (
       .pil_ev_slip     (pil_ev_slip),
       .acq_state       (acq_state),
       .acq_locked      (acq_locked),
+      .acq_out_locked  (acq_out_locked),
       .acq_restart     (acq_restart),
       .acq_reinit_all  (acq_reinit_all),
       .acq_reinit_y    (acq_reinit_y),
@@ -461,6 +463,6 @@ module imt_crx_top (
       .adapt_taps      (adapt_taps)
   );
 
-  assign crx_lock = acq_locked;
+  assign crx_lock = acq_out_locked;
 
 endmodule

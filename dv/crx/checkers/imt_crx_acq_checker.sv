@@ -12,6 +12,7 @@ module imt_crx_acq_checker (
     input logic       reinit_y_next,
     input logic [1:0] acq_state,
     input logic       acq_locked,
+    input logic       acq_out_locked,
     input logic       acq_restart,
     input logic       acq_reinit_all,
     input logic       acq_reinit_y,
@@ -23,7 +24,10 @@ module imt_crx_acq_checker (
   localparam logic [1:0] ST_CMA = 2'd0;
   localparam logic [1:0] ST_LANE = 2'd1;
   localparam logic [1:0] ST_SYNC = 2'd2;
+  `include "imt_crx_demap.vh"
+
   localparam logic [1:0] ST_LOCKED = 2'd3;
+  localparam int OUT_DELAY = CRX_DEM_LAT + 1;
 
   wire any_pulse = acq_restart || acq_reinit_all || acq_reinit_y || acq_freq_reload
       || acq_ev_lock_gain || acq_ev_lock_loss;
@@ -79,6 +83,18 @@ module imt_crx_acq_checker (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     acq_freq_reload == acq_reinit_all);
 
+  // The output copy of the lock state is the state of OUT_DELAY cycles before, and 0 until then
+  int out_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_cycles <= 0;
+    else if (out_cycles < OUT_DELAY) out_cycles <= out_cycles + 1;
+  end
+
+  a_out_locked_delay :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    acq_out_locked == (out_cycles >= OUT_DELAY && $past(acq_locked, OUT_DELAY)));
+
   c_lock_gain :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     acq_ev_lock_gain);
@@ -102,6 +118,7 @@ bind imt_crx_acq imt_crx_acq_checker u_crx_acq_checker (
     .reinit_y_next   (reinit_y_next),
     .acq_state       (acq_state),
     .acq_locked      (acq_locked),
+    .acq_out_locked  (acq_out_locked),
     .acq_restart     (acq_restart),
     .acq_reinit_all  (acq_reinit_all),
     .acq_reinit_y    (acq_reinit_y),

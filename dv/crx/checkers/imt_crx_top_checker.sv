@@ -1,8 +1,7 @@
 // Receiver top-level assertions
 
 module imt_crx_top_checker #(
-    parameter int LATENCY   = 31,
-    parameter int LOCK_LEAD = 7
+    parameter int LATENCY = 31
 ) (
     input logic         clk,
     input logic         presetn,
@@ -80,11 +79,16 @@ module imt_crx_top_checker #(
   assert property (@(posedge clk) disable iff (hold)
       dp_run && crx_out_valid |-> !$isunknown(crx_out_llr) && !$isunknown(crx_out_erase));
 
-  // A word released by the pilot unit while unlocked is wholly erased with every LLR zero; it reaches the port
-  // LOCK_LEAD cycles after its release, when crx_lock may already show a later word's state
+  // crx_lock shows the state in which the word on the port was released, so a word that leaves while it is low is
+  // wholly erased with every LLR zero
   a_unlocked_erased :
   assert property (@(posedge clk) disable iff (hold)
-      dp_run && crx_out_valid && $past(crx_lock, LOCK_LEAD) !== 1'b1 |-> crx_out_erase == 8'hff && crx_out_llr == '0);
+      dp_run && crx_out_valid && crx_lock !== 1'b1 |-> crx_out_erase == 8'hff && crx_out_llr == '0);
+
+  // crx_lock moves only in the cycle after the word whose events changed the state
+  a_lock_after_word :
+  assert property (@(posedge clk) disable iff (hold)
+      dp_run && $past(dp_run) && crx_lock != $past(crx_lock) |-> $past(crx_out_valid));
 
   a_llr_range :
   assert property (@(posedge clk) disable iff (hold)
@@ -113,10 +117,10 @@ module imt_crx_top_checker #(
 
   // Coverage of the release line
   c_out_unlocked :
-  cover property (@(posedge clk) disable iff (hold) crx_out_valid && !$past(crx_lock, LOCK_LEAD));
+  cover property (@(posedge clk) disable iff (hold) crx_out_valid && !crx_lock);
 
   c_out_locked :
-  cover property (@(posedge clk) disable iff (hold) crx_out_valid && $past(crx_lock, LOCK_LEAD));
+  cover property (@(posedge clk) disable iff (hold) crx_out_valid && crx_lock);
 
   c_out_partly_erased :
   cover property (@(posedge clk) disable iff (hold) crx_out_valid && crx_lock && crx_out_erase != 8'h00 &&
@@ -124,8 +128,7 @@ module imt_crx_top_checker #(
 endmodule
 
 bind imt_crx_top imt_crx_top_checker #(
-    .LATENCY  (CRX_OUT_LAT),
-    .LOCK_LEAD(imt_crx_tb_consts_pkg::LOCK_LEAD)
+    .LATENCY(CRX_OUT_LAT)
 ) u_imt_crx_top_checker (
     .clk          (clk),
     .presetn      (presetn),

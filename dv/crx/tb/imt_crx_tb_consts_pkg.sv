@@ -1,9 +1,8 @@
 // Receiver port timing for the top-level checks
 
 package imt_crx_tb_consts_pkg;
-  `include "imt_crx_demap.vh"
 
-  // A word leaves the port one cycle after its release by the pilot unit plus the demapper's latency, so
-  // crx_lock of that many cycles before the word shows the state the word was released in
-  localparam int LOCK_LEAD = 1 + CRX_DEM_LAT;
+  // crx_lock travels with the output words and shows the state each word was released in, so it leads them by
+  // no cycle
+  localparam int LOCK_LEAD = 0;
 endpackage
