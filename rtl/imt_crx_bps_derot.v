@@ -19,6 +19,8 @@ module imt_crx_bps_derot (
   localparam integer TRIG_W = CRX_TRIG_W;
   localparam integer PROD_W = CRX_ROT_PROD_W;
   localparam integer SUM_W = PROD_W + 1;
+  localparam integer PAIR_W = SYM_W + 1;
+  localparam integer FACTOR_W = TRIG_W + 1;
   localparam integer SHIFT = CRX_SIN_SHIFT;
   localparam integer ROUNDED_W = SUM_W - SHIFT;
   localparam integer FINE_STEP = 8;
@@ -46,10 +48,14 @@ module imt_crx_bps_derot (
   reg                         valid_s8;
   reg                         valid_s9;
   wire    [              3:0] bps_quarter_sel_s7;
+  wire    [       TRIG_W-1:0] bps_cos_s7;
+  wire    [       TRIG_W-1:0] bps_sin_s7;
   reg     [       TRIG_W-1:0] bps_cos_s8;
-  reg     [       TRIG_W-1:0] bps_sin_s8;
+  reg     [     FACTOR_W-1:0] bps_diff_s8;
+  reg     [     FACTOR_W-1:0] bps_total_s8;
   reg     [  SYMS*CSYM_W-1:0] bps_sym_s8;
-  reg     [SYMS*4*PROD_W-1:0] bps_prod_s9;
+  reg     [  SYMS*PAIR_W-1:0] bps_pair_s8;
+  reg     [SYMS*3*PROD_W-1:0] bps_prod_s9;
   wire    [              4:0] bps_fine;
   wire    [              8:0] bps_sin_index;
   wire    [              8:0] bps_cos_index;
@@ -73,23 +79,32 @@ module imt_crx_bps_derot (
   // Turn by the quarter with swap and negate before the fine rotation. Rounding and saturation
   // are odd functions, so the result equals turning the finely rotated symbol afterwards.
   assign bps_quarter_sel_s7 = 4'b0001 << u_s7[6:5];
+  assign bps_cos_s7 = {1'b0, CRX_SIN_TABLE[bps_cos_index*CRX_SIN_W+:CRX_SIN_W]};
+  assign bps_sin_s7 = {1'b0, CRX_SIN_TABLE[bps_sin_index*CRX_SIN_W+:CRX_SIN_W]};
 
+  // Form the three factors of the fine rotation, so that each one feeds only a third of the
+  // multipliers: re c + im s = c (re + im) + im (s - c) and im c - re s = c (re + im) - re (c + s)
   always @(posedge clk) begin
     if (valid_s7) begin
-      bps_cos_s8 <= {1'b0, CRX_SIN_TABLE[bps_cos_index*CRX_SIN_W+:CRX_SIN_W]};
-      bps_sin_s8 <= {1'b0, CRX_SIN_TABLE[bps_sin_index*CRX_SIN_W+:CRX_SIN_W]};
+      bps_cos_s8   <= bps_cos_s7;
+      bps_diff_s8  <= {1'b0, bps_sin_s7} - {1'b0, bps_cos_s7};
+      bps_total_s8 <= {1'b0, bps_sin_s7} + {1'b0, bps_cos_s7};
       for (sym = 0; sym < SYMS; sym = sym + 1) begin : quarter
-        reg [SYM_W-1:0] part_re, part_im;
+        reg [SYM_W-1:0] part_re, part_im, turned_re, turned_im;
         part_re = sym_s7[sym*CSYM_W+:SYM_W];
         part_im = sym_s7[sym*CSYM_W+SYM_W+:SYM_W];
-        bps_sym_s8[sym*CSYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s7[0]}} & part_re)
+        turned_re = ({SYM_W{bps_quarter_sel_s7[0]}} & part_re)
             | ({SYM_W{bps_quarter_sel_s7[1]}} & part_im)
             | ({SYM_W{bps_quarter_sel_s7[2]}} & -part_re)
             | ({SYM_W{bps_quarter_sel_s7[3]}} & -part_im);
-        bps_sym_s8[sym*CSYM_W+SYM_W+:SYM_W] <= ({SYM_W{bps_quarter_sel_s7[0]}} & part_im)
+        turned_im = ({SYM_W{bps_quarter_sel_s7[0]}} & part_im)
             | ({SYM_W{bps_quarter_sel_s7[1]}} & -part_re)
             | ({SYM_W{bps_quarter_sel_s7[2]}} & -part_im)
             | ({SYM_W{bps_quarter_sel_s7[3]}} & part_re);
+        bps_sym_s8[sym*CSYM_W+:SYM_W] <= turned_re;
+        bps_sym_s8[sym*CSYM_W+SYM_W+:SYM_W] <= turned_im;
+        bps_pair_s8[sym*PAIR_W+:PAIR_W] <= {turned_re[SYM_W-1], turned_re}
+            + {turned_im[SYM_W-1], turned_im};
       end
     end
   end
@@ -99,12 +114,13 @@ module imt_crx_bps_derot (
     if (valid_s8) begin
       for (sym = 0; sym < SYMS; sym = sym + 1) begin : product
         reg signed [SYM_W-1:0] part_re, part_im;
+        reg signed [PAIR_W-1:0] pair;
         part_re = bps_sym_s8[sym*CSYM_W+:SYM_W];
         part_im = bps_sym_s8[sym*CSYM_W+SYM_W+:SYM_W];
-        bps_prod_s9[(4*sym+0)*PROD_W+:PROD_W] <= part_re * $signed(bps_cos_s8);
-        bps_prod_s9[(4*sym+1)*PROD_W+:PROD_W] <= part_im * $signed(bps_sin_s8);
-        bps_prod_s9[(4*sym+2)*PROD_W+:PROD_W] <= part_im * $signed(bps_cos_s8);
-        bps_prod_s9[(4*sym+3)*PROD_W+:PROD_W] <= part_re * $signed(bps_sin_s8);
+        pair = bps_pair_s8[sym*PAIR_W+:PAIR_W];
+        bps_prod_s9[(3*sym+0)*PROD_W+:PROD_W] <= pair * $signed(bps_cos_s8);
+        bps_prod_s9[(3*sym+1)*PROD_W+:PROD_W] <= part_im * $signed(bps_diff_s8);
+        bps_prod_s9[(3*sym+2)*PROD_W+:PROD_W] <= part_re * $signed(bps_total_s8);
       end
     end
   end
@@ -114,10 +130,10 @@ module imt_crx_bps_derot (
     if (valid_s9) begin
       for (sym = 0; sym < SYMS; sym = sym + 1) begin : fine
         reg signed [SUM_W-1:0] sum_re, sum_im;
-        sum_re = $signed(bps_prod_s9[(4*sym+0)*PROD_W+:PROD_W]) +
-            $signed(bps_prod_s9[(4*sym+1)*PROD_W+:PROD_W]);
-        sum_im = $signed(bps_prod_s9[(4*sym+2)*PROD_W+:PROD_W]) -
-            $signed(bps_prod_s9[(4*sym+3)*PROD_W+:PROD_W]);
+        sum_re = $signed(bps_prod_s9[(3*sym+0)*PROD_W+:PROD_W]) +
+            $signed(bps_prod_s9[(3*sym+1)*PROD_W+:PROD_W]);
+        sum_im = $signed(bps_prod_s9[(3*sym+0)*PROD_W+:PROD_W]) -
+            $signed(bps_prod_s9[(3*sym+2)*PROD_W+:PROD_W]);
         sym_s10[sym*CSYM_W+:SYM_W] <= round_sat(sum_re);
         sym_s10[sym*CSYM_W+SYM_W+:SYM_W] <= round_sat(sum_im);
       end
