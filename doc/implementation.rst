@@ -943,13 +943,45 @@ the synthesis memory limit for them. No receiver unit has been laid out.
      - 276,399
      - 287,346
      - the same 16 endpoints
+   * - 5
+     - -32.8
+     - -169
+     - +21
+     - 2,017,517
+     - 278,712
+     - 288,165
+     - product stage of the phase search's derotation (X), 18 endpoints,
+       behind the buffer tree of the sine register
+   * - 6
+     - -21.4
+     - -35
+     - -7
+     - 2,017,146
+     - 278,451
+     - 288,373
+     - the same stage (Y), 3 endpoints, behind the buffer tree of the
+       factor s - c
 
 Between the runs the failing paths were pipelined in the RTL: the phase
 search's rotations and metrics, the adaptation's gradient products and
 accumulators, the frequency detector's squares and CORDIC, the equalizer's
 products and the demapper's noise window and scale multiply (split over two
 stages, one cycle of latency). Each run took 6 to 12 minutes on 4 threads
-of a shared machine, with a peak of about 4.9 GB. Run 4 is on the RTL of
-this landing, with the pilot unit's last changes (the waiting-output check
-and the loss-of-signal hold of the acquisition count). The clock is missed
-by 20.9 ps, and the README lists it among the receiver's known issues.
+of a shared machine, with a peak of about 4.9 GB. Run 4 had the pilot
+unit's last changes (the waiting-output check and the loss-of-signal hold of
+the acquisition count).
+
+For run 5 the second squaring of the frequency detector was split into
+three multiplier slices and a stage of its own, which cleared its 16
+endpoints. The derotation of the phase search then failed instead. About
+1.1 ns of its product stage is the buffer tree of the sine register, whose
+bits each feed 42 multipliers, and register copies in the RTL would be
+merged by synthesis. For run 6 the fine rotation takes three products per
+symbol, c (re + im), im (s - c) and re (c + s), so each registered factor
+feeds 21 multipliers. This cut the failing endpoints from 18 to 3 and the
+TNS from -169 ps to -35 ps, but the stage still misses by 21.4 ps behind
+the buffer tree of s - c. Runs 5 and 6 took 11 minutes each on 4 threads,
+with a peak of 4.6 GB. Run 6 is on the RTL of this landing except the
+frequency loop's count of fast updates, a few flops of control logic that
+were added after it and have not been synthesized. The clock is missed by
+21.4 ps, and the README lists it among the receiver's known issues.
