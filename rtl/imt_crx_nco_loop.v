@@ -47,8 +47,8 @@ module imt_crx_nco_loop (
   localparam [TAG_W-1:0] INTERVAL_MASK = INTERVAL_MASK_INT[TAG_W-1:0];
   localparam [TAG_W-1:0] INTERVAL_WORDS = CRX_FREQ_WORDS[TAG_W-1:0];
   localparam [5:0] LAST_OF_INTERVAL = 6'd63;
-  localparam integer SINCE_W = 6;
-  localparam [SINCE_W-1:0] FAST_INTERVALS = 6'd32;
+  localparam integer FAST_W = 7;
+  localparam [FAST_W-1:0] FAST_INTERVALS = 7'd64;
   localparam [3:0] GAIN_MAX = 4'd15;
   localparam [3:0] SLOW_STEP = 4'd2;
 
@@ -72,7 +72,7 @@ module imt_crx_nco_loop (
   reg  [            3:0] loop_slope_gain_q;
   reg  [           15:0] loop_thresh_q;
   reg                    loop_started_q;
-  reg  [    SINCE_W-1:0] loop_since_reload_q;
+  reg  [     FAST_W-1:0] loop_fast_count_q;
   wire                   loop_fast;
   wire [            3:0] loop_gain_now;
   reg  [      IDX_W-1:0] loop_ring_x           [0:CRX_FB_RING-1];
@@ -99,6 +99,8 @@ module imt_crx_nco_loop (
   reg                    loop_calc_b_q;
   reg                    loop_hold_a;
   reg                    loop_hold_b;
+  reg                    loop_hold_los_a;
+  reg                    loop_hold_los_b;
   reg  [        NCO_W:0] loop_bias_det_a;
   reg  [        NCO_W:0] loop_bias_slope_a;
   reg  [            3:0] loop_shift_det_a;
@@ -156,12 +158,11 @@ module imt_crx_nco_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_freq_q         <= {NCO_W{1'b0}};
-      loop_gain_q         <= 4'd0;
-      loop_slope_gain_q   <= 4'd0;
-      loop_thresh_q       <= 16'd0;
-      loop_started_q      <= 1'b0;
-      loop_since_reload_q <= {SINCE_W{1'b0}};
+      loop_freq_q       <= {NCO_W{1'b0}};
+      loop_gain_q       <= 4'd0;
+      loop_slope_gain_q <= 4'd0;
+      loop_thresh_q     <= 16'd0;
+      loop_started_q    <= 1'b0;
     end else if (loop_word_start) begin
       loop_freq_q <= ({NCO_W{loop_source_sel[0]}} & loop_init_sat)
           | ({NCO_W{loop_source_sel[1]}} & loop_next_freq_q)
@@ -170,14 +171,11 @@ module imt_crx_nco_loop (
       loop_slope_gain_q <= cfg_slope_gain;
       loop_thresh_q <= cfg_fd_thresh;
       loop_started_q <= 1'b1;
-      if (loop_source_sel[0]) loop_since_reload_q <= {SINCE_W{1'b0}};
-      else if (loop_since_reload_q != {SINCE_W{1'b1}})
-        loop_since_reload_q <= loop_since_reload_q + 1'b1;
     end
   end
 
-  // The detector pulls in fast for 32 intervals after a reload, then with a quarter of the gain
-  assign loop_fast = loop_since_reload_q <= FAST_INTERVALS;
+  // The detector pulls in fast for 64 updating intervals, then with a quarter of the gain
+  assign loop_fast = loop_fast_count_q < FAST_INTERVALS;
   assign loop_gain_now = loop_fast ? loop_gain_q
       : (loop_gain_q > GAIN_MAX - SLOW_STEP) ? GAIN_MAX : loop_gain_q + SLOW_STEP;
 
@@ -285,6 +283,8 @@ module imt_crx_nco_loop (
       loop_calc_b_q      <= 1'b0;
       loop_hold_a        <= 1'b0;
       loop_hold_b        <= 1'b0;
+      loop_hold_los_a    <= 1'b0;
+      loop_hold_los_b    <= 1'b0;
       loop_bias_det_a    <= {(NCO_W + 1) {1'b0}};
       loop_bias_slope_a  <= {(NCO_W + 1) {1'b0}};
       loop_shift_det_a   <= 4'd0;
@@ -296,6 +296,7 @@ module imt_crx_nco_loop (
       loop_calc_b_q <= loop_calc_a_q;
       if (loop_calc_start) begin
         loop_hold_a <= loop_det_los_q || loop_det_mag_q < {{(MAG_W - 16) {1'b0}}, loop_thresh_q};
+        loop_hold_los_a <= loop_det_los_q;
         loop_bias_det_a <= loop_locked_all_q ? {(NCO_W + 1) {1'b0}} : round_bias(
             loop_angle_ext, loop_gain_now
         );
@@ -305,6 +306,7 @@ module imt_crx_nco_loop (
       end
       if (loop_calc_a_q) begin
         loop_hold_b       <= loop_hold_a;
+        loop_hold_los_b   <= loop_hold_los_a;
         loop_step_det_b   <= $signed(loop_bias_det_a) >>> loop_shift_det_a;
         loop_step_slope_b <= $signed(loop_bias_slope_a) >>> loop_shift_slope_a;
       end
@@ -337,6 +339,20 @@ module imt_crx_nco_loop (
         loop_result_seen_q <= 1'b0;
         if (loop_source_sel[0] && loop_started_q) loop_discard_q <= 1'b1;
       end
+    end
+  end
+
+  // Count the updating intervals since the last reload or loss of signal. A held interval
+  // leaves the count, so that a long hold does not use up the fast pull-in before the
+  // signal is back, and a loss of signal starts it again, since the frequency may have moved.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_fast_count_q <= {FAST_W{1'b0}};
+    end else if (loop_word_start && loop_source_sel[0]) begin
+      loop_fast_count_q <= {FAST_W{1'b0}};
+    end else if (loop_calc_b_q && !loop_discard_q) begin
+      if (loop_hold_los_b) loop_fast_count_q <= {FAST_W{1'b0}};
+      else if (!loop_hold_b && loop_fast) loop_fast_count_q <= loop_fast_count_q + 1'b1;
     end
   end
 

@@ -22,11 +22,13 @@ module imt_crx_nco_checker (
   input logic [15:0]  loop_reload_target,
   input logic [15:0]  loop_reload_new,
   input logic         fd_done,
-  input logic         cordic_busy
+  input logic         cordic_busy,
+  input logic [6:0]   loop_fast_count
 );
 
   localparam int LATENCY = 5;
   localparam int LIMIT = 2097152;
+  localparam int FAST_UPDATES = 64;
 
   logic       has_minus_full;
   logic [2:0] cycles_since_reset;
@@ -86,6 +88,10 @@ module imt_crx_nco_checker (
     acq_freq_reload && loop_reload_pending |->
       loop_reload_new == loop_reload_target || loop_reload_new == loop_reload_target + 16'd64);
 
+  // The count of fast updates stops at its limit
+  a_fast_count_bound: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    loop_fast_count <= 7'(FAST_UPDATES));
+
   // The CORDIC is free when an interval ends
   a_cordic_free: assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     fd_done |-> !cordic_busy);
@@ -127,7 +133,8 @@ bind imt_crx_nco imt_crx_nco_checker u_nco_checker (
   .loop_reload_target (u_loop.loop_reload_target_q),
   .loop_reload_new    (u_loop.loop_reload_new),
   .fd_done            (fd_done),
-  .cordic_busy        (cordic_busy)
+  .cordic_busy        (cordic_busy),
+  .loop_fast_count    (u_loop.loop_fast_count_q)
 );
 
 bind imt_crx_nco_derot imt_crx_nco_derot_checker u_derot_checker (

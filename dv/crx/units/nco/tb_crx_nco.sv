@@ -116,7 +116,8 @@ module tb_crx_nco;
 
   longint  base;
   longint  freq;
-  int      last_reload;
+  int      fast_updates;
+  int      fast_restarts = 0;
   int      word_index;
   expect_t expected[$];
 
@@ -265,7 +266,7 @@ module tb_crx_nco;
     if (w % 64 != 0) return previous;
     m = w / 64;
     if (w == 0 || reload_at.exists(w)) begin
-      last_reload = m;
+      fast_updates = 0;
       if (w != 0) begin
         discard[m-2] = 1'b1;
         discard[m-1] = 1'b1;
@@ -277,8 +278,11 @@ module tb_crx_nco;
     if (m < 2 || discard.exists(m - 2)) return previous;
     cfg = settings_of[m-1];
     cordic(sum_re_of[m-2], sum_im_of[m-2], angle, magnitude);
+    // Full gain for the first 64 updates since a reload or loss of signal, a quarter of it later
     if (los_of[m-2]) begin
       holds_los++;
+      if (fast_updates >= 64) fast_restarts++;
+      fast_updates = 0;
       return previous;
     end
     if (magnitude < cfg.thresh) begin
@@ -286,8 +290,8 @@ module tb_crx_nco;
       return previous;
     end
     slope = slope_sum(m - 2, 1'b0) + slope_sum(m - 2, 1'b1);
-    // Full gain for the first 32 intervals after a reload, a quarter of it later
-    gain_now = (m - 1 - last_reload <= 32) ? cfg.gain : (cfg.gain + 2 > 15 ? 15 : cfg.gain + 2);
+    gain_now = (fast_updates < 64) ? cfg.gain : (cfg.gain + 2 > 15 ? 15 : cfg.gain + 2);
+    fast_updates++;
     step_det = rnd(angle, gain_now);
     // An interval released wholly in lock steers by its slope alone
     locked_all = 1'b1;
@@ -582,7 +586,7 @@ module tb_crx_nco;
     next_settings = first;
     base = 0;
     freq = 0;
-    last_reload = 0;
+    fast_updates = 0;
     word_index = 0;
     u_x_walk = 0;
     u_y_walk = 0;
@@ -693,6 +697,29 @@ module tb_crx_nco;
     next_settings.thresh = 64;
     send_words(64 * 2);
 
+    // A loss of signal after the fast updates gives the detector its full gain again
+    $display("tb_crx_nco: fast pull-in again after a loss of signal");
+    corners_only = 1'b1;
+    cfg = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
+    restart(cfg);
+    offset = 10000.0 / 16777216.0;
+    send_words(64 * 70);
+    los_percent = 100;
+    send_words(64 * 2);
+    los_percent = 0;
+    offset = -20000.0 / 16777216.0;
+    start_error = -20000.0 - real'(freq);
+    send_words(64 * 12);
+    last_error = -20000.0 - real'(freq);
+    $display("tb_crx_nco: residual %0.0f of %0.0f after 12 intervals", last_error, start_error);
+    checks++;
+    if (last_error > 0.1 * -start_error || last_error < 0.1 * start_error) begin
+      $error("the loop did not pull in at full gain after the loss of signal: residual %0.0f", last_error);
+      errors++;
+    end
+    corners_only = 1'b0;
+    next_settings = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
+
     $display("tb_crx_nco: reloads and the limit");
     reload_percent = 30;
     next_settings = '{gain: 0, slope_gain: 0, thresh: 0, init: 2000000};
@@ -716,13 +743,13 @@ module tb_crx_nco;
     send_words(64 * 10);
     settle();
 
-    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d, slope-only updates %0d",
-             checks, errors, updates, holds_los, holds_magnitude, reloads, limit_hits, slope_words, slope_only);
+    $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, fast restarts %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d, slope-only updates %0d",
+             checks, errors, updates, holds_los, fast_restarts, holds_magnitude, reloads, limit_hits, slope_words, slope_only);
     if (checks < MIN_CHECKS) begin
       $error("only %0d checks ran, at least %0d needed", checks, MIN_CHECKS);
       errors++;
     end
-    if (updates < 20 || holds_los == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0 || slope_only == 0) begin
+    if (updates < 20 || holds_los == 0 || fast_restarts == 0 || holds_magnitude == 0 || reloads == 0 || limit_hits == 0 || slope_words == 0 || slope_only == 0) begin
       $error("a required case was not reached");
       errors++;
     end
