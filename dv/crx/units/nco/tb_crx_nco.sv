@@ -697,29 +697,6 @@ module tb_crx_nco;
     next_settings.thresh = 64;
     send_words(64 * 2);
 
-    // A loss of signal after the fast updates gives the detector its full gain again
-    $display("tb_crx_nco: fast pull-in again after a loss of signal");
-    corners_only = 1'b1;
-    cfg = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
-    restart(cfg);
-    offset = 10000.0 / 16777216.0;
-    send_words(64 * 70);
-    los_percent = 100;
-    send_words(64 * 2);
-    los_percent = 0;
-    offset = -20000.0 / 16777216.0;
-    start_error = -20000.0 - real'(freq);
-    send_words(64 * 12);
-    last_error = -20000.0 - real'(freq);
-    $display("tb_crx_nco: residual %0.0f of %0.0f after 12 intervals", last_error, start_error);
-    checks++;
-    if (last_error > 0.1 * -start_error || last_error < 0.1 * start_error) begin
-      $error("the loop did not pull in at full gain after the loss of signal: residual %0.0f", last_error);
-      errors++;
-    end
-    corners_only = 1'b0;
-    next_settings = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
-
     $display("tb_crx_nco: reloads and the limit");
     reload_percent = 30;
     next_settings = '{gain: 0, slope_gain: 0, thresh: 0, init: 2000000};
@@ -741,6 +718,31 @@ module tb_crx_nco;
     gap_percent = 0;
     lock_mode = 2;
     send_words(64 * 10);
+    settle();
+
+    // A loss of signal after the fast updates gives the detector its full gain again
+    $display("tb_crx_nco: fast pull-in again after a loss of signal");
+    corners_only = 1'b1;
+    lock_mode = 0;
+    gap_percent = 20;
+    cfg = '{gain: 2, slope_gain: 4, thresh: 64, init: 0};
+    restart(cfg);
+    offset = 10000.0 / 16777216.0;
+    send_words(64 * 70);
+    los_percent = 100;
+    send_words(64 * 2);
+    los_percent = 0;
+    offset = -20000.0 / 16777216.0;
+    start_error = -20000.0 - real'(freq);
+    send_words(64 * 12);
+    last_error = -20000.0 - real'(freq);
+    $display("tb_crx_nco: residual %0.0f of %0.0f after 12 intervals", last_error, start_error);
+    checks++;
+    if (last_error > 0.1 * -start_error || last_error < 0.1 * start_error) begin
+      $error("the loop did not pull in at full gain after the loss of signal: residual %0.0f", last_error);
+      errors++;
+    end
+    corners_only = 1'b0;
     settle();
 
     $display("tb_crx_nco: %0d checks, %0d errors; updates %0d, LOS holds %0d, fast restarts %0d, magnitude holds %0d, reloads %0d, limit hits %0d, slope words %0d, slope-only updates %0d",
