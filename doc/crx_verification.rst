@@ -268,7 +268,9 @@ takes from the same constant.
      - APB responses of the register chapter
 
 LATENCY was checked against the design: crx_top_clean fails with LATENCY 32
-(a_out_only_when_released). The checkers of all ten units are bound
+(a_out_only_when_released). With ``crx_lock`` driven by the acquisition
+state itself, seven cycles early, in a copy of the top, crx_top_sample_slip
+seed 1 fails a_unlocked_erased three times at its lock loss. The checkers of all ten units are bound
 in the same build.
 
 Constrained-random runs
