@@ -235,10 +235,10 @@ cycle in which the input unit presents a word whose index is 63 modulo
 CRX_COMMIT_WORDS (64). The input unit presents word w three cycles after the
 port accepted it, so a write completed up to two cycles after the port
 accepted word 64m-1 still commits at word 64m. Every unit then processes
-that word and the following ones with the new settings. While the datapath
-is in reset, and until its first word, the committed copy follows the
-pending copy, so a write made then applies from word 0, except one in the
-last cycle before the input unit presents word 0, which commits at word 64.
+that word and the following ones with the new settings. A write made while
+the datapath is in reset, or after it and before its first word, applies
+from word 0, except one in the last cycle before the input unit presents
+word 0, which commits at word 64.
 The exact rule, with
 the commit word of every write, the commands RESTART and TAP_LOAD,
 the register map, the counters with their snapshot and the interrupt are in
@@ -254,17 +254,55 @@ from cycle j + 2, the first cycle in which a port of that domain accepts a
 transfer. The clock must run during a reset.
 
 presetn
-    Resets the registers, the pending and committed settings, the counters,
-    their snapshots and the interrupt state. ``pready`` is low and accesses
-    are ignored meanwhile. The datapath keeps running, and the units take
-    the reset settings as the chapter "Receiver registers" describes.
+    Resets the registers, the pending settings and commands, the counters,
+    their snapshots and the interrupt state. The committed settings belong
+    to the datapath, which keeps running: they change only at a commit
+    edge, where the reset values are committed like a write, so every unit
+    takes them at the same word and valid gaps never change an output
+    value.
 crx_rst_n
-    Resets every datapath unit. Words in flight are dropped without output,
-    ``crx_out_valid`` and ``crx_lock`` are low, and input words are ignored.
-    The word index restarts at 0, the taps are initialized, the frequency
-    takes FREQ_INIT and acquisition starts in CMA. The registers, counters
-    and interrupt state keep their values, and settings written meanwhile
-    apply from word 0.
+    Resets every datapath unit and the committed settings. Words in flight
+    are dropped without output, ``crx_out_valid`` and ``crx_lock`` are low,
+    and input words are ignored. The word index restarts at 0, the taps are
+    initialized, the frequency takes FREQ_INIT and acquisition starts in
+    CMA. The registers, pending settings, counters and interrupt state keep
+    their values, and settings written meanwhile apply from word 0.
+
+The table gives what each reset alone does at the ports, with pin low
+sampled at the edge ending cycle k and pin high at the edge ending cycle
+j. The chapter "Receiver registers", section "Resets", gives every register
+item and the commit word of the reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Port or state
+     - presetn alone
+     - crx_rst_n alone
+   * - APB
+     - ``pready`` low from cycle k + 2 to j + 1, so an access phase waits
+       and has no effect. An access phase in cycle j + 2 completes in that
+       cycle and sees the reset values
+     - Unaffected
+   * - ``irq``
+     - Low from cycle k + 2. Events up to cycle j + 1 are lost
+     - Unaffected. The datapath raises no events while in reset
+   * - Sample input
+     - Unaffected
+     - Ignored from cycle k + 2 to j + 1. A word in cycle j + 2 is
+       accepted as word 0
+   * - LLR output and ``crx_lock``
+     - Words keep flowing. From the first commit word after the reset they
+       use the reset settings
+     - Low from cycle k + 2. Words in flight are dropped
+   * - Settings in force
+     - Kept until the next commit edge, then the reset values and any
+       write made after the reset
+     - Pending settings apply from word 0
+   * - Counters, snapshots, IRQ_STATUS, IRQ_MASK
+     - Zero
+     - Kept
 
 Concurrent events
 -----------------

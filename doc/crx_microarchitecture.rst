@@ -59,9 +59,9 @@ Registers are written into a pending copy. The committed copy (the cfg_*
 signals) takes the pending copy at the clock edge that accepts an input word
 whose tag is 63 modulo CRX_COMMIT_WORDS, so it holds from the next word, a
 multiple of CRX_COMMIT_WORDS, onwards. A write counts for a commit edge only
-if its access phase completed before that edge. While the datapath is in
-reset, and until it accepts its first word, the committed copy takes the
-pending copy on every cycle.
+if its access phase completed before that edge. The committed copy is reset
+with the datapath, and from the end of that reset until the datapath
+accepts its first word it takes the pending copy on every cycle.
 
 Each unit reads the cfg_* signals it uses into a local copy when its own
 stage processes a word whose tag is a multiple of CRX_COMMIT_WORDS, and uses
@@ -205,7 +205,9 @@ Signals between units
 Resets
 ------
 
-``crx_rst_n`` resets every unit but the registers: the word index starts at
-0, the taps are initialized, the frequency takes FREQ_INIT and the
-acquisition starts in CMA. ``presetn`` resets the registers, counters and
-interrupt state only. Both pins are synchronized by their own wrappers.
+``crx_rst_n`` resets every unit and, of the register unit, only the
+committed copy and the commit state: the word index starts at 0, the taps
+are initialized, the frequency takes FREQ_INIT and the acquisition starts
+in CMA. ``presetn`` resets the registers, the pending settings, counters
+and interrupt state only, and leaves the committed copy to change at its
+next commit edge. Both pins are synchronized by their own wrappers.

@@ -96,7 +96,12 @@ Bits not listed read as zero and are ignored on write.
      - RW
      - 3..0 FREQ_GAIN, right shift of the detector term (3), 7..4
        SLOPE_GAIN, right shift of the slope term (4), 31..16 FD_THRESH,
-       detector magnitude below which the loop holds (64)
+       detector magnitude below which the loop holds (64).
+       A SLOPE_GAIN written as 0 or 1 is stored as 2 (CRX_SLOPE_GAIN_MIN),
+       because the locked loop has a gain of about 2.62 / 2^SLOPE_GAIN and
+       applies each update two intervals after its own, which is stable
+       only for a gain below 1 (chapter "Frequency unit", section
+       "Frequency loop")
    * - 0x018
      - PHASE
      - RW
@@ -225,9 +230,10 @@ Commit rule
 -----------
 
 Every write lands in the pending copy. The committed copy drives the
-``cfg_*`` outputs and takes the whole pending copy at these edges:
+``cfg_*`` outputs. It belongs to the datapath's reset domain: it holds the
+reset values while the datapath is in reset (``dp_rst_n`` low), and it
+takes the whole pending copy at these edges:
 
-* every edge while the datapath is in reset (``dp_rst_n`` low),
 * every edge after the datapath reset until the input unit presents its
   first word, that is while no cycle with ``in_valid`` high has been seen.
   The edge that ends the cycle in which word 0 is on ``in_valid`` commits
@@ -253,7 +259,7 @@ a tag-63 edge the committed command takes the pending one and the pending one
 clears, so ``cfg_restart`` or ``cfg_tap_load`` is 1 for exactly one commit
 interval (the 64 words from 64m). A command written in the cycle of that edge
 stays pending for the next interval. Commands are never committed by the
-first two rules: while the datapath is in reset or has not yet accepted its
+first rule: while the datapath is in reset or has not yet accepted its
 first word, ``cfg_restart`` and ``cfg_tap_load`` are 0 and written commands
 wait for the first tag-63 edge.
 
@@ -389,34 +395,92 @@ Requests that meet
        the counters restart from the access cycle's increments
    * - An event and ``presetn`` taking effect
      - The event is lost
+   * - A tag-63 edge and ``presetn`` taking effect
+     - The edge that ends the last cycle before the reset commits the
+       pending copy as it was. Every later tag-63 edge commits the reset
+       values and any write made after the reset
+   * - A committed TAP_LOAD and ``presetn``
+     - The load goes ahead in its commit interval with the staging values
+       committed with it
 
 Resets
 ------
 
 ``presetn`` and ``crx_rst_n`` pass through their own two-flop synchronizers,
-as in the chapter "Receiver interface specification", section "Resets", so
-each domain enters reset two cycles after its pin is sampled low and runs from
-two cycles after it is sampled high. An access whose access phase is in the first
-cycle after the register reset ends completes in that cycle.
+as in the chapter "Receiver interface specification", section "Resets". A
+pin sampled low at the edge ending cycle k puts its domain in reset from
+cycle k + 2, and a pin sampled high at the edge ending cycle j lets the
+domain run from cycle j + 2.
 
-``presetn`` resets every register of the unit: the pending and committed
-copies (including TAP_STAGE and the commands), TAP_INDEX, IRQ_STATUS,
-IRQ_MASK, ``irq``, the counters and their snapshots. While it is low,
-``pready`` is low and accesses are ignored. The datapath keeps running. The
-``cfg_*`` outputs take their reset values at once, in the middle of a commit
-interval, so the units that sample their settings after that point use the
-reset values for the words of that interval while units that sampled earlier
-keep the old ones until the next boundary. The commit state belongs to the
-datapath and is kept.
+Register reset
+^^^^^^^^^^^^^^
+
+``presetn`` resets the host's side of the unit and leaves the committed copy
+to the datapath. The settings in force therefore change only at a commit
+edge, so every unit changes to the reset values at one word, and valid gaps
+never change an output value. The datapath keeps running throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Outcome of ``presetn`` alone
+   * - Pending settings and TAP_STAGE[i]
+     - Reset values from cycle k + 2. Writes are taken again from cycle
+       j + 2
+   * - Pending RESTART and TAP_LOAD
+     - Dropped. CMD reads 0
+   * - Committed settings and staged taps (``cfg_*``, ``cfg_tap_values``)
+     - Kept. They change only at a tag-63 edge, and the first tag-63 edge
+       that ends cycle k + 2 or a later cycle commits the reset values
+       together with any write made after the reset
+   * - Committed commands (``cfg_restart``, ``cfg_tap_load``)
+     - Kept to the end of their commit interval, so a committed load uses
+       the staging values committed with it. The next tag-63 edge commits
+       the pending commands, which the reset cleared
+   * - Commit state (the words counted since the datapath reset)
+     - Kept, because it belongs to the datapath
+   * - Counters and COUNT[n]
+     - Zero. Events of cycles up to j + 1 are lost, and counting restarts
+       with the events of cycle j + 2
+   * - IRQ_STATUS, IRQ_MASK and ``irq``
+     - Zero, ``irq`` low. Events of cycles up to j + 1 are lost, and an
+       event in cycle j + 2 sets its bit
+   * - TAP_INDEX
+     - 0, so TAP_DATA shows applied tap 0
+   * - APB
+     - ``pready`` low from cycle k + 2 to cycle j + 1, so an access phase
+       in those cycles waits and has no effect. An access phase in cycle
+       j + 2 completes in that cycle
+
+The pending copy takes its reset values at the start of cycle k + 2, so it
+counts for a commit edge exactly as a write whose access cycle is k + 1,
+and its commit word follows from the rule in section "Commit rule". For
+example, take LLR_GAIN 32 committed for words 64n onwards. If the input
+unit presents word 64n + 63 after cycle k + 1, words 64n to 64n + 63 use
+32 and the reset value 16 applies from word 64n + 64, whatever the valid
+gaps. If it presents that word in cycle k + 1 or before, 16 applies from
+word 64n + 128.
+
+Note that an access in the first cycles after the reset sees the pending
+copy. A read of a RW register returns its reset value while the committed
+copy can still hold the old setting until the next commit edge. A TAP_LOAD
+write is checked against ``cfg_freeze``, which can still be 1 then, and is
+discarded at that edge unless FREEZE is written to 1 before it.
+
+Datapath reset
+^^^^^^^^^^^^^^
 
 ``crx_rst_n`` alone leaves every register, the pending copy, the counters,
-their snapshots and the interrupt state as they are. It restarts the commit
-state: while the datapath is in reset and until its first word, the
-committed copy follows the pending copy at every edge, so pending writes
-apply from word 0. The committed commands are cleared, and pending commands
-stay pending until the first tag-63 edge after the reset. An increment
-registered before the reset is still added. The datapath raises no events
-while it is in reset.
+their snapshots and the interrupt state as they are. While the datapath is
+in reset, the committed copy holds the reset values and the committed
+commands are 0. From the first cycle after the reset until its first word,
+the committed copy follows the pending copy at every edge, so pending
+writes and writes made meanwhile apply from word 0. Pending commands stay
+pending until the first tag-63 edge after the reset. An increment registered
+before the reset is still added. The datapath raises no events while it is
+in reset.
 
 Verification
 ------------
@@ -440,8 +504,9 @@ words, events and status changing underneath, it runs these cases:
        unmapped ones, pslverr on writes to read-only ones, all-ones and
        random writes to every RW register, byte address bits ignored
    * - Stored-as rules
-     - SLIP_CONFIRM and LOSS_LIMIT of 0, U_LOG2 of 7, FREQ_INIT beyond both
-       limits, a tap component of -2048, TAP_INDEX of 36 and 63
+     - SLIP_CONFIRM and LOSS_LIMIT of 0, SLOPE_GAIN of 0, 1 and 2, U_LOG2
+       of 7, FREQ_INIT beyond both limits, a tap component of -2048,
+       TAP_INDEX of 36 and 63
    * - Commit timing
      - Writes at random times against random word gaps; writes in the
        cycle before word 0 and in the cycle of word 0 after a datapath reset
@@ -455,7 +520,11 @@ words, events and status changing underneath, it runs these cases:
        saturated from a value the testbench deposits near the top
    * - Resets
      - presetn in traffic, crx_rst_n in traffic with pending writes and a
-       pending command, and an access in the first cycle after each
+       pending command, and an access in the first cycle after each.
+       presetn with non-reset settings committed, at random cycles against
+       random word gaps, in the cycles around a tag-63 edge, and during a
+       committed tap load with new staging values, each compared with the
+       committed copy in every cycle up to and after the next commit edge
 
 A pass needs at least 3,000 reads, 2,000 accepted writes, 400 error
 responses, 150 word commits and 5 tap loads. The bound checker
