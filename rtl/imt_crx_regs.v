@@ -236,6 +236,7 @@ module imt_crx_regs (
 
   wire [CRX_SLIP_W-1:0] slip_wr = pwdata[CRX_PILOT_SLIP_LO+:CRX_SLIP_W];
   wire [CRX_GAIN4_W-1:0] loss_wr = pwdata[CRX_PILOT_LOSS_LO+:CRX_GAIN4_W];
+  wire [CRX_GAIN4_W-1:0] slope_gain_wr = pwdata[CRX_FLOOP_SLOPE_GAIN_LO+:CRX_GAIN4_W];
   wire [CRX_U_LOG2_W-1:0] u_log2_wr = pwdata[CRX_ADAPT_U_LOG2_LO+:CRX_U_LOG2_W];
 
   // Clamp FREQ_INIT to the oscillator's range
@@ -243,7 +244,8 @@ module imt_crx_regs (
   wire [CRX_NCO_W-1:0] freq_init_wr_sat = (freq_init_wr > NCO_LIMIT) ? NCO_LIMIT
       : (freq_init_wr < -NCO_LIMIT) ? -NCO_LIMIT : freq_init_wr;
 
-  // Store a count of 0 as 1 and a U_LOG2 above its range as the top value
+  // Store a count of 0 as 1, U_LOG2 above its range as the top value and SLOPE_GAIN below the
+  // locked loop's stable range as its lowest stable value
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_pend_q <= SET_RESET;
@@ -260,7 +262,8 @@ module imt_crx_regs (
       end
       if (reg_wr[SEL_FREQ_LOOP]) begin
         set_pend_q[SET_FREQ_GAIN_LO+:CRX_GAIN4_W] <= pwdata[CRX_FLOOP_FREQ_GAIN_LO+:CRX_GAIN4_W];
-        set_pend_q[SET_SLOPE_GAIN_LO+:CRX_GAIN4_W] <= pwdata[CRX_FLOOP_SLOPE_GAIN_LO+:CRX_GAIN4_W];
+        set_pend_q[SET_SLOPE_GAIN_LO+:CRX_GAIN4_W] <=
+            (slope_gain_wr < CRX_SLOPE_GAIN_MIN) ? CRX_SLOPE_GAIN_MIN : slope_gain_wr;
         set_pend_q[SET_FD_THRESH_LO+:CRX_THRESH16_W] <=
             pwdata[CRX_FLOOP_FD_THRESH_LO+:CRX_THRESH16_W];
       end
@@ -310,32 +313,37 @@ module imt_crx_regs (
     end
   end
 
-  wire commit_follow = !dp_rst_n || (!dp_started_q && !in_valid);
+  wire commit_follow = !dp_started_q && !in_valid;
   wire commit_word = dp_started_q && in_valid && (&in_tag[COMMIT_LOG2-1:0]);
   wire [CRX_CMD_BITS-1:0] cmd_wr = {CRX_CMD_BITS{reg_wr[SEL_CMD]}} & pwdata[CRX_CMD_BITS-1:0];
   wire pend_freeze = set_pend_q[SET_CTRL_LO+CRX_CTRL_FREEZE];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Reset the committed copy with the datapath, never with presetn. A register reset then
+  // reaches the cfg_* outputs only through a commit, so every unit changes at one word.
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       set_cfg_q <= SET_RESET;
     end else if (commit_follow || commit_word) begin
       set_cfg_q <= set_pend_q;
     end
   end
 
-  // Commands stay pending until a word commit, which drops a tap load unless FREEZE goes with it
+  // Hold commands pending until a word commit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_pend_q <= {CRX_CMD_BITS{1'b0}};
-      cmd_cfg_q  <= {CRX_CMD_BITS{1'b0}};
     end else begin
       cmd_pend_q <= (commit_word ? {CRX_CMD_BITS{1'b0}} : cmd_pend_q) | cmd_wr;
-      if (commit_follow) begin
-        cmd_cfg_q <= {CRX_CMD_BITS{1'b0}};
-      end else if (commit_word) begin
-        cmd_cfg_q[CRX_CMD_RESTART]  <= cmd_pend_q[CRX_CMD_RESTART];
-        cmd_cfg_q[CRX_CMD_TAP_LOAD] <= cmd_pend_q[CRX_CMD_TAP_LOAD] && pend_freeze;
-      end
+    end
+  end
+
+  // Drop a tap load at its commit unless FREEZE goes with it
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      cmd_cfg_q <= {CRX_CMD_BITS{1'b0}};
+    end else if (commit_word) begin
+      cmd_cfg_q[CRX_CMD_RESTART]  <= cmd_pend_q[CRX_CMD_RESTART];
+      cmd_cfg_q[CRX_CMD_TAP_LOAD] <= cmd_pend_q[CRX_CMD_TAP_LOAD] && pend_freeze;
     end
   end
 
@@ -358,14 +366,16 @@ module imt_crx_regs (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           stage_q <= STAGE_RESET;
-          cfg_q   <= STAGE_RESET;
-        end else begin
-          if (reg_wr[SEL_TAP_STAGE+i]) begin
-            stage_q <= tap_wr_value;
-          end
-          if (commit_follow || commit_word) begin
-            cfg_q <= stage_q;
-          end
+        end else if (reg_wr[SEL_TAP_STAGE+i]) begin
+          stage_q <= tap_wr_value;
+        end
+      end
+
+      always @(posedge clk or negedge dp_rst_n) begin
+        if (!dp_rst_n) begin
+          cfg_q <= STAGE_RESET;
+        end else if (commit_follow || commit_word) begin
+          cfg_q <= stage_q;
         end
       end
 

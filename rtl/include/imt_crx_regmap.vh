@@ -127,5 +127,6 @@ localparam [7:0] CRX_LLR_GAIN_DEFAULT = 8'd16;
 localparam [3:0] CRX_PRIOR_DEFAULT = 4'd0;
 localparam [1:0] CRX_SLIP_CONFIRM_MIN = 2'd1;
 localparam [3:0] CRX_LOSS_LIMIT_MIN = 4'd1;
+localparam [3:0] CRX_SLOPE_GAIN_MIN = 4'd2;
 
 /* verilator lint_on UNUSEDPARAM */

@@ -28,13 +28,18 @@ module imt_crx_regs_checker #(
     input logic                   commit_follow,
     input logic                   commit_word,
     input logic                   dp_started_q,
+    input logic [      SET_W-1:0] set_pend_q,
     input logic [      SET_W-1:0] set_cfg_q,
+    input logic [            1:0] cmd_pend_q,
+    input logic                   pend_freeze,
+    input logic [          863:0] tap_pend,
     input logic [          863:0] cfg_tap_values,
     input logic                   cfg_freeze,
     input logic                   cfg_restart,
     input logic                   cfg_tap_load,
     input logic [            1:0] cfg_slip_confirm,
     input logic [            3:0] cfg_loss_limit,
+    input logic [            3:0] cfg_slope_gain,
     input logic [            2:0] cfg_u_log2
 );
 
@@ -50,6 +55,17 @@ module imt_crx_regs_checker #(
       past_valid <= 1'b0;
     end else begin
       past_valid <= 1'b1;
+    end
+  end
+
+  // The committed copy lives in the datapath's reset domain, so its checks keep running through presetn
+  logic dp_past_valid;
+
+  always_ff @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
+      dp_past_valid <= 1'b0;
+    end else begin
+      dp_past_valid <= 1'b1;
     end
   end
 
@@ -110,27 +126,45 @@ module imt_crx_regs_checker #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       $onehot(tap_sel_q));
 
-  // Commit: the committed copy changes only at a commit edge
+  // Commit: the committed copy changes only at a commit edge, also while presetn holds the
+  // register domain in reset
   a_settings_hold :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-      past_valid && !$past(commit_follow || commit_word) |-> $stable(set_cfg_q)
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      dp_past_valid && !$past(commit_follow || commit_word) |-> $stable(set_cfg_q)
       && $stable(cfg_tap_values) && $stable({cfg_restart, cfg_tap_load}));
 
+  a_settings_commit :
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      commit_follow || commit_word |=> set_cfg_q == $past(set_pend_q)
+      && cfg_tap_values == $past(tap_pend));
+
+  a_commands_commit :
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      commit_word |=> cfg_restart == $past(cmd_pend_q[0])
+      && cfg_tap_load == $past(cmd_pend_q[1] && pend_freeze));
+
   a_commit_exclusive :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       !(commit_follow && commit_word));
 
   a_commands_after_start :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-      cfg_restart || cfg_tap_load |-> dp_started_q && dp_rst_n);
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      cfg_restart || cfg_tap_load |-> dp_started_q);
+
+  a_commands_idle_in_reset :
+  assert property (@(posedge clk) disable iff (imt_chk_pkg::startup_hold)
+      dp_rst_n === 1'b0 |-> !cfg_restart && !cfg_tap_load);
 
   a_load_frozen :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       cfg_tap_load |-> cfg_freeze);
 
+  // Stored-as rules keep every committed field in its range; SLOPE_GAIN below 2 makes the locked
+  // frequency loop unstable
   a_field_ranges :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-      cfg_slip_confirm != 2'd0 && cfg_loss_limit != 4'd0 && cfg_u_log2 <= 3'd4);
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      cfg_slip_confirm != 2'd0 && cfg_loss_limit != 4'd0 && cfg_u_log2 <= 3'd4
+      && cfg_slope_gain >= 4'd2);
 
   // Sticky bits and interrupt
   a_event_wins_clear :
@@ -186,12 +220,17 @@ bind imt_crx_regs imt_crx_regs_checker #(
     .commit_follow(commit_follow),
     .commit_word(commit_word),
     .dp_started_q(dp_started_q),
+    .set_pend_q(set_pend_q),
     .set_cfg_q(set_cfg_q),
+    .cmd_pend_q(cmd_pend_q),
+    .pend_freeze(pend_freeze),
+    .tap_pend(tap_pend),
     .cfg_tap_values(cfg_tap_values),
     .cfg_freeze(cfg_freeze),
     .cfg_restart(cfg_restart),
     .cfg_tap_load(cfg_tap_load),
     .cfg_slip_confirm(cfg_slip_confirm),
     .cfg_loss_limit(cfg_loss_limit),
+    .cfg_slope_gain(cfg_slope_gain),
     .cfg_u_log2(cfg_u_log2)
 );

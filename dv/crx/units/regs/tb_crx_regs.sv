@@ -80,10 +80,12 @@ module tb_crx_regs;
     return (value == 12'h800) ? 12'h801 : value;
   endfunction
 
-  // Stored value of a write: unused bits dropped, zero counts raised to 1, U_LOG2 clamped
+  // Stored value of a write: unused bits dropped, zero counts raised to 1, U_LOG2 and SLOPE_GAIN
+  // clamped
   function automatic bit [31:0] written_value(bit [9:0] word, bit [31:0] data);
     bit [1:0] slip;
     bit [3:0] loss;
+    bit [3:0] slope;
     bit [2:0] u_log2;
     int freq;
     if (word >= W_TAP_STAGE && word < W_TAP_STAGE + TAPS)
@@ -97,7 +99,10 @@ module tb_crx_regs;
         if (freq < -2097152) freq = -2097152;
         return 32'(freq) & 32'h00FF_FFFF;
       end
-      W_FREQ_LOOP: return data & 32'hFFFF_00FF;
+      W_FREQ_LOOP: begin
+        slope = (data[7:4] < 2) ? 4'd2 : data[7:4];
+        return {data[31:16], 8'd0, slope, data[3:0]};
+      end
       W_PHASE: return data & 32'hFF;
       W_PILOT: begin
         slip = (data[9:8] == 0) ? 2'd1 : data[9:8];
@@ -285,21 +290,27 @@ module tb_crx_regs;
     if (errors <= 20) $error("cycle %0d: %s", cyc, msg);
   endfunction
 
+  // presetn: the pending copy, commands, interrupt and counters, never the committed copy
   function automatic void model_reset();
     for (int w = 0; w < 1024; w++) begin
-      if (kind_of(w[9:0]) == KIND_RW) begin
-        m_reg[w[9:0]] = reset_value(w[9:0]);
-        m_cfg[w[9:0]] = reset_value(w[9:0]);
-      end
+      if (kind_of(w[9:0]) == KIND_RW) m_reg[w[9:0]] = reset_value(w[9:0]);
     end
     m_cmd_pend = '0;
-    m_cmd_cfg = '0;
     m_irq_status = '0;
     m_irq = 1'b0;
     foreach (m_cnt[n]) begin
       m_cnt[n]  = '0;
       m_snap[n] = '0;
     end
+  endfunction
+
+  // crx_rst_n: the committed copy and the commit state
+  function automatic void model_datapath_reset();
+    for (int w = 0; w < 1024; w++) begin
+      if (kind_of(w[9:0]) == KIND_RW) m_cfg[w[9:0]] = reset_value(w[9:0]);
+    end
+    m_cmd_cfg = '0;
+    m_started = 1'b0;
   endfunction
 
   function automatic bit [31:0] model_read(bit [9:0] word);
@@ -385,6 +396,10 @@ module tb_crx_regs;
     bit [31:0]          pending     [bit [9:0]];
     bit          [ 1:0] cmd_pending;
 
+    // The datapath reset acts at once, so the committed copy is at its reset values in every cycle
+    // with dp_rst_n low
+    if (!dp_rst_n) model_datapath_reset();
+
     run = pin_d2;
     access = run && psel && penable;
     word = paddr[11:2];
@@ -421,7 +436,7 @@ module tb_crx_regs;
     increment[6] = in_valid && in_flags[0];
 
     // Commit from the pending copy as it was before this cycle's write
-    follow = !dp_rst_n || (!m_started && !in_valid);
+    follow = dp_rst_n && !m_started && !in_valid;
     commit_word = m_started && in_valid && in_tag[5:0] == 6'd63;
     pending = m_reg;
     cmd_pending = m_cmd_pend;
@@ -451,9 +466,7 @@ module tb_crx_regs;
 
     // Commands
     m_cmd_pend = (commit_word ? 2'b00 : cmd_pending) | cmd_write;
-    if (follow) begin
-      m_cmd_cfg = '0;
-    end else if (commit_word) begin
+    if (commit_word) begin
       m_cmd_cfg = {cmd_pending[1] && pending[W_CTRL][1], cmd_pending[0]};
       if (m_cmd_cfg[1] && run) tap_loads++;
     end
@@ -665,6 +678,12 @@ module tb_crx_regs;
     write(12'h010, 32'h001F_FFFF);
     read(12'h010, rdata);
     if (rdata != 32'h001F_FFFF) fail($sformatf("FREQ_INIT inside the limit stored as %h", rdata));
+    for (int gain = 0; gain < 16; gain++) begin
+      write(12'h014, 32'h0040_0003 | (gain << 4));
+      read(12'h014, rdata);
+      if (rdata != (32'h0040_0003 | ((gain < 2 ? 2 : gain) << 4)))
+        fail($sformatf("SLOPE_GAIN of %0d stored as %h", gain, rdata));
+    end
     write(12'h100, 32'h0800_0800);
     read(12'h100, rdata);
     if (rdata != 32'h0801_0801) fail($sformatf("tap -2048 stored as %h", rdata));
@@ -904,6 +923,255 @@ module tb_crx_regs;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Register reset against the committed copy, checked by the register chapter's commit-word rule
+
+  localparam int CFG_BITS = 1046;
+  localparam int RR_TRAIL_WORDS = 70;
+
+  logic [CFG_BITS-1:0] cfg_now;
+  assign cfg_now = {
+    cfg_los_thresh,
+    cfg_sat_limit,
+    cfg_freq_init,
+    cfg_freq_gain,
+    cfg_slope_gain,
+    cfg_fd_thresh,
+    cfg_bps_limit,
+    cfg_lane_margin,
+    cfg_slip_confirm,
+    cfg_loss_limit,
+    cfg_cma_words,
+    cfg_sync_timeout,
+    cfg_acq_timeout,
+    cfg_hold_cma,
+    cfg_freeze,
+    cfg_mu_cma,
+    cfg_mu_dd,
+    cfg_u_log2,
+    cfg_cma_radius,
+    cfg_tap_values,
+    cfg_llr_gain,
+    cfg_prior
+  };
+
+  // Settings in the order of cfg_now, from a register image
+  function automatic logic [CFG_BITS-1:0] settings_of(input bit [31:0] image[bit [9:0]]);
+    bit [863:0] taps;
+    for (int i = 0; i < TAPS; i++)
+      taps[i*24+:24] = {image[W_TAP_STAGE+i][27:16], image[W_TAP_STAGE+i][11:0]};
+    return {
+      image[W_INPUT][15:0],
+      image[W_INPUT][22:16],
+      image[W_FREQ_INIT][23:0],
+      image[W_FREQ_LOOP][3:0],
+      image[W_FREQ_LOOP][7:4],
+      image[W_FREQ_LOOP][31:16],
+      image[W_PHASE][7:0],
+      image[W_PILOT][7:0],
+      image[W_PILOT][9:8],
+      image[W_PILOT][15:12],
+      image[W_ACQ_WORDS][15:0],
+      image[W_ACQ_WORDS][31:16],
+      image[W_ACQ_TIMEOUT][15:0],
+      image[W_CTRL][0],
+      image[W_CTRL][1],
+      image[W_ADAPT][3:0],
+      image[W_ADAPT][7:4],
+      image[W_ADAPT][10:8],
+      image[W_ADAPT][31:16],
+      taps,
+      image[W_DEMAP][7:0],
+      image[W_DEMAP][11:8]
+    };
+  endfunction
+
+  function automatic logic [CFG_BITS-1:0] reset_settings();
+    bit [31:0] image[bit [9:0]];
+    for (int w = 0; w < 1024; w++) begin
+      if (kind_of(w[9:0]) == KIND_RW) image[w[9:0]] = reset_value(w[9:0]);
+    end
+    return settings_of(image);
+  endfunction
+
+  bit                  rr_on;
+  bit                  rr_load;
+  int                  rr_edge;
+  int                  rr_last_tag;
+  int                  rr_tag_k1;
+  int                  rr_commit_word;
+  bit                  rr_committed;
+  bit                  rr_any_commit;
+  int                  rr_words_after;
+  int                  rr_words_checked;
+  int                  rr_cases;
+  int                  rr_commit_before_entry;
+  int                  rr_commit_at_entry;
+  int                  rr_late;
+  bit                  saw_tap_load;
+  logic [CFG_BITS-1:0] rr_old;
+  logic [CFG_BITS-1:0] rr_new;
+
+  // Watch every edge after the pin goes low: old settings until the first tag-63 edge that ends
+  // cycle k + 2 or later, the reset values after it, and each word against its commit word
+  always @(posedge clk) begin
+    bit [15:0] distance;
+    if (cfg_tap_load) saw_tap_load = 1'b1;
+    if (rr_on) begin
+      rr_edge++;
+      if (cfg_now !== (rr_committed ? rr_new : rr_old))
+        fail($sformatf("register reset: settings at edge %0d are not the %s ones", rr_edge,
+                       rr_committed ? "reset" : "committed"));
+      if (cfg_tap_load !== (rr_load && !rr_any_commit))
+        fail($sformatf("register reset: cfg_tap_load %b at edge %0d", cfg_tap_load, rr_edge));
+      if (cfg_restart !== 1'b0) fail("register reset: cfg_restart without a command");
+      if (in_valid && dp_rst_n) begin
+        if (rr_edge >= 3) begin
+          distance = in_tag - 16'(rr_commit_word);
+          if (cfg_now !== (distance < 16'h8000 ? rr_new : rr_old))
+            fail($sformatf("register reset: word %0d, commit word %0d, wrong settings", in_tag,
+                           rr_commit_word));
+          if (distance < 16'h8000) rr_words_after++;
+        end else if (cfg_now !== rr_old) begin
+          fail($sformatf("register reset: word %0d before the reset lost its settings", in_tag));
+        end
+        rr_words_checked++;
+        rr_last_tag = in_tag;
+        if (in_tag[5:0] == 6'd63) begin
+          rr_any_commit = 1'b1;
+          if (rr_edge <= 2) rr_commit_before_entry++;
+          if (rr_edge == 3) rr_commit_at_entry++;
+          if (rr_edge >= 3) rr_committed = 1'b1;
+        end
+      end
+      if (rr_edge == 2) begin
+        rr_tag_k1 = rr_last_tag;
+        rr_commit_word = (((rr_tag_k1 + 1) >> 6) + 1) << 6;
+        if ((rr_tag_k1 & 63) == 63) rr_late++;
+      end
+    end else if (in_valid && dp_rst_n) begin
+      rr_last_tag = in_tag;
+    end
+  end
+
+  // Write every setting and staged tap at random, wait until they are committed, and return the
+  // register image that both copies then hold
+  task automatic settle_settings(bit freeze, output bit [31:0] image[bit [9:0]]);
+    bit [31:0] data;
+    bit [9:0] words[$];
+    words = {W_CTRL, W_INPUT, W_FREQ_INIT, W_FREQ_LOOP, W_PHASE, W_PILOT, W_ACQ_WORDS,
+             W_ACQ_TIMEOUT, W_ADAPT, W_DEMAP};
+    for (int i = 0; i < TAPS; i++) words.push_back(W_TAP_STAGE + 10'(i));
+    image.delete();
+    foreach (words[i]) begin
+      data = $urandom;
+      if (words[i] == W_CTRL) data[1] = freeze;
+      write({words[i], 2'b00}, data);
+      image[words[i]] = written_value(words[i], data);
+    end
+    wait_commit();
+  endtask
+
+  // Drop presetn at the next negedge with the bus idle for a number of cycles, and watch until
+  // the reset values are committed and some words have used them
+  task automatic register_reset_pulse(bit [31:0] image[bit [9:0]], bit load, int low_cycles);
+    idle();
+    rr_old = settings_of(image);
+    rr_new = reset_settings();
+    rr_load = load;
+    rr_edge = 0;
+    rr_committed = 1'b0;
+    rr_any_commit = 1'b0;
+    rr_words_after = 0;
+    rr_cases++;
+    presetn = 1'b0;
+    rr_on = 1'b1;
+    repeat (low_cycles) @(negedge clk);
+    presetn = 1'b1;
+    while (!rr_committed || rr_words_after < RR_TRAIL_WORDS) @(negedge clk);
+    rr_on = 1'b0;
+    idle();
+  endtask
+
+  task automatic test_register_reset();
+    bit [31:0] image[bit [9:0]];
+    bit [31:0] old_demap;
+    int edges;
+    $display("tb_crx_regs: cycle %0d: presetn with settings committed, against word gaps", cyc);
+    traffic = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      word_rate = 20 + $urandom_range(80);
+      case (n % 3)
+        // At a random cycle
+        0: begin
+          settle_settings($urandom_range(1), image);
+          repeat ($urandom_range(150)) @(negedge clk);
+          register_reset_pulse(image, 1'b0, 1 + $urandom_range(7));
+        end
+        // Gap-free around a tag-63 edge, so the edge falls from 0 to 4 edges after the pin
+        1: begin
+          settle_settings($urandom_range(1), image);
+          word_rate = 100;
+          @(posedge clk iff (in_valid && in_tag[5:0] == 6'(59 + (n / 3) % 2)));
+          repeat ((n / 6) % 4) @(negedge clk);
+          register_reset_pulse(image, 1'b0, 1 + $urandom_range(7));
+        end
+        // During a committed tap load, with new staging values pending
+        default: begin
+          settle_settings(1'b1, image);
+          write_expect(12'h008, 32'h2, 1'b0);
+          do idle(); while (!cfg_tap_load);
+          for (int i = 0; i < 4; i++) write(12'h100 + 4 * $urandom_range(TAPS - 1), $urandom);
+          idle();
+          repeat ($urandom_range(12)) @(negedge clk);
+          register_reset_pulse(image, 1'b1, 1 + $urandom_range(7));
+        end
+      endcase
+    end
+    word_rate = 60;
+
+    // Access in the first cycle after presetn with no word running, so no commit edge
+    $display("tb_crx_regs: cycle %0d: access after presetn sees the pending copy", cyc);
+    settle_settings(1'b1, image);
+    traffic = 1'b0;
+    repeat (4) idle();
+    old_demap = image[W_DEMAP];
+    rr_old = settings_of(image);
+    @(negedge clk);
+    presetn = 1'b0;
+    repeat (3) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'h02C;
+    presetn = 1'b1;
+    edges = 0;
+    @(negedge clk);
+    penable = 1'b1;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!pready);
+    if (edges != 2) fail($sformatf("first read completed at edge %0d after release", edges));
+    if (prdata != 32'd16) fail($sformatf("DEMAP read %h after presetn, expected its reset value", prdata));
+    if (cfg_llr_gain !== old_demap[7:0]) fail("committed LLR_GAIN lost without a commit edge");
+    if (cfg_now !== rr_old) fail("committed settings changed without a commit edge");
+    write_expect(12'h008, 32'h2, 1'b0);
+    read(12'h008, rdata);
+    if (rdata != 32'h2) fail("TAP_LOAD after presetn not pending");
+    saw_tap_load = 1'b0;
+    traffic = 1'b1;
+    wait_commit();
+    if (saw_tap_load) fail("TAP_LOAD committed although the pending FREEZE was 0");
+    if (cfg_freeze !== 1'b0 || cfg_now !== reset_settings())
+      fail("reset values not committed at the first commit edge");
+    $display("tb_crx_regs: %0d register resets, %0d words checked, %0d with a commit just before the reset, %0d at its first cycle, %0d with the tag-63 word by cycle k + 1",
+             rr_cases, rr_words_checked, rr_commit_before_entry, rr_commit_at_entry, rr_late);
+    if (rr_commit_before_entry == 0 || rr_commit_at_entry == 0)
+      fail("no register reset next to a commit edge on both sides");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -914,6 +1182,13 @@ module tb_crx_regs;
     cyc = 0;
     checking = 1'b0;
     traffic = 1'b0;
+    rr_on = 1'b0;
+    rr_cases = 0;
+    rr_words_checked = 0;
+    rr_commit_before_entry = 0;
+    rr_commit_at_entry = 0;
+    rr_late = 0;
+    rr_last_tag = -1;
     force_events = '0;
     word_rate = 60;
     event_rate = 5;
@@ -933,7 +1208,7 @@ module tb_crx_regs;
     {dem_noise_x, dem_noise_y} = '0;
     adapt_taps = '0;
     model_reset();
-    m_started = 1'b0;
+    model_datapath_reset();
 
     repeat (4) @(negedge clk);
     checking = 1'b1;
@@ -953,6 +1228,7 @@ module tb_crx_regs;
     test_counters();
     test_saturation();
     test_resets();
+    test_register_reset();
     word_rate = 100;
     test_random(2000);
     word_rate = 20;
