@@ -56,11 +56,12 @@
 /* FREQ_INIT; a value beyond +-2^21 is stored as +-2^21 */
 #define CRX_FREQ_INIT_MASK        0x00FFFFFFu
 
-/* FREQ_LOOP */
+/* FREQ_LOOP; a SLOPE_GAIN below CRX_FLOOP_SLOPE_MIN is stored as CRX_FLOOP_SLOPE_MIN */
 #define CRX_FLOOP_FREQ_GAIN_SHIFT 0u
 #define CRX_FLOOP_FREQ_GAIN_MASK  0x0000000Fu
 #define CRX_FLOOP_SLOPE_SHIFT     4u
 #define CRX_FLOOP_SLOPE_MASK      0x000000F0u
+#define CRX_FLOOP_SLOPE_MIN       2u
 #define CRX_FLOOP_FD_SHIFT        16u
 #define CRX_FLOOP_FD_MASK         0xFFFF0000u
 
