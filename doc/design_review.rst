@@ -461,12 +461,24 @@ yet and the finding stands in the README's known issues.
        the adaptation chapter says that cfg_tap_values still holds the value
        of the same commit then.
      - Medium
-     - Not made yet (known issues). Proposed: presetn resets the pending
-       copy and leaves the committed copy to take it at the next commit
-       edge, so every unit changes settings at one word.
-     - None in the suite yet. Needed: ``crx_top_resets`` with presetn
-       between the adaptation's copy and the load word of a committed tap
-       load, and a twin run with gaps, both equal to the model
+     - presetn resets the pending settings, staged taps and pending
+       commands. The committed copy is reset with the datapath only and
+       takes the reset values at the next commit edge, like a write, so
+       every unit changes settings at one word and a committed tap load
+       uses the staging values committed with it. The registers chapter
+       gives the outcome of every item and the commit word of the reset
+       values.
+     - ``crx_regs`` (presetn at random cycles against random word gaps,
+       with gap-free input and a commit edge at each edge from the one
+       before presetn is sampled low to the second after the reset
+       begins, and during a committed tap load with new staging values
+       pending; every cycle and every word checked against the commit word
+       of the reset values, and an access in the first cycle after the
+       reset; the same testbench fails on the RTL before the fix), and the
+       bound checker's commit assertions, which now run through presetn.
+       The top-level runs against the model, ``crx_top_resets`` with
+       presetn between the adaptation's copy and the load word of a
+       committed tap load and its twin with gaps, are not in the suite yet
    * - RX14
      - The locked frequency loop has a loop gain of K = 2.62 / 2^SLOPE_GAIN
        and applies the update of interval k from interval k+2, so the
@@ -475,12 +487,16 @@ yet and the finding stands in the README's known issues.
        register but make the residual grow by a factor of about 1.6 and 1.14
        per interval until the phase search slips and lock is lost.
      - Low
-     - Not made yet (known issues). Proposed: a SLOPE_GAIN written below 2
-       is stored as 2, and the registers chapter gives the stable range.
-     - ``crx_top_freq`` seed 1 with FREQ_LOOP 0x00400013: lock at word
-       8,544, lost at 9,470, the model in agreement. With 0x00400003 lock is
-       lost at 8,864. With 0x00400023 and the reset value 0x00400043 lock
-       holds to the end of the run
+     - A SLOPE_GAIN written as 0 or 1 is stored as 2 and reads back as 2.
+       The registers chapter gives the stable range, 2 to 15, with its
+       reason.
+     - ``crx_regs`` (every SLOPE_GAIN value written and read back, and
+       committed), and the bound checker's range assertion on the
+       committed SLOPE_GAIN. The reviewer's run: ``crx_top_freq`` seed 1
+       with FREQ_LOOP 0x00400013: lock at word 8,544, lost at 9,470, the
+       model in agreement. With 0x00400003 lock is lost at 8,864. With
+       0x00400023 and the reset value 0x00400043 lock holds to the end of
+       the run
    * - RX15
      - The interface chapter states the commit rule in port terms (a write
        commits at the first multiple of 64 whose predecessor was accepted
