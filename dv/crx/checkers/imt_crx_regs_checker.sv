@@ -133,14 +133,16 @@ module imt_crx_regs_checker #(
       dp_past_valid && !$past(commit_follow || commit_word) |-> $stable(set_cfg_q)
       && $stable(cfg_tap_values) && $stable({cfg_restart, cfg_tap_load}));
 
+  // Take the sampled dp_rst_n into the antecedent: the synchronized reset rises right after the
+  // edge that ends its last cycle, so disable iff no longer covers an attempt started at that edge
   a_settings_commit :
   assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-      commit_follow || commit_word |=> set_cfg_q == $past(set_pend_q)
+      dp_rst_n && (commit_follow || commit_word) |=> set_cfg_q == $past(set_pend_q)
       && cfg_tap_values == $past(tap_pend));
 
   a_commands_commit :
   assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-      commit_word |=> cfg_restart == $past(cmd_pend_q[0])
+      dp_rst_n && commit_word |=> cfg_restart == $past(cmd_pend_q[0])
       && cfg_tap_load == $past(cmd_pend_q[1] && pend_freeze));
 
   a_commit_exclusive :

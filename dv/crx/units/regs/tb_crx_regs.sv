@@ -128,6 +128,7 @@ module tb_crx_regs;
   logic         clk;
   logic         presetn;
   logic         reg_rst_n;
+  logic         crx_rst_n;
   logic         dp_rst_n;
   logic         psel;
   logic         penable;
@@ -192,6 +193,13 @@ module tb_crx_regs;
       .clk       (clk),
       .rst_pin_n (presetn),
       .rst_sync_n(reg_rst_n)
+  );
+
+  // Synchronize the datapath reset as the top does, so it changes right after a clock edge
+  imt_rst_sync u_dp_rst_sync (
+      .clk       (clk),
+      .rst_pin_n (crx_rst_n),
+      .rst_sync_n(dp_rst_n)
   );
 
   imt_crx_regs dut (
@@ -502,6 +510,7 @@ module tb_crx_regs;
   bit  [IRQ_BITS-1:0] force_events;
 
   always @(negedge clk) begin
+    if (dp_rst_n !== 1'b1) tag = 0;
     in_valid = 1'b0;
     in_tag = $urandom;
     in_flags = $urandom;
@@ -554,13 +563,12 @@ module tb_crx_regs;
     end
   end
 
-  // Datapath reset: words restart at tag 0
+  // Datapath reset pin low for a number of cycles; words restart at tag 0
   task automatic datapath_reset(int cycles);
     @(negedge clk);
-    dp_rst_n = 1'b0;
-    tag = 0;
+    crx_rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
-    dp_rst_n = 1'b1;
+    crx_rst_n = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -881,17 +889,19 @@ module tb_crx_regs;
     wait_commit();
     read(12'h008, rdata);
 
-    // A datapath reset that ends right before an access phase
+    // A datapath reset of one cycle, with an access phase in its first running cycle
+    idle();
+    crx_rst_n = 1'b0;
+    idle();
+    crx_rst_n = 1'b1;
     @(negedge clk);
-    dp_rst_n = 1'b0;
-    tag = 0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b1;
     paddr = 12'h010;
     pwdata = 32'h0000_1234;
     @(negedge clk);
-    dp_rst_n = 1'b1;
+    if (dp_rst_n !== 1'b1) fail("datapath not running in the access phase after its reset");
     penable = 1'b1;
     @(posedge clk);
     idle();
@@ -1194,7 +1204,7 @@ module tb_crx_regs;
     event_rate = 5;
     tag = 0;
     presetn = 1'b0;
-    dp_rst_n = 1'b0;
+    crx_rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1218,7 +1228,7 @@ module tb_crx_regs;
     // Settings written before the first word apply from word 0
     test_reset_values();
     test_map();
-    dp_rst_n = 1'b1;
+    crx_rst_n = 1'b1;
     repeat (5) idle();
     traffic = 1'b1;
 
