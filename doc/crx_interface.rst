@@ -256,7 +256,7 @@ transfer. The clock must run during a reset.
 presetn
     Resets the registers, the pending settings and commands, the counters,
     their snapshots and the interrupt state. The committed settings belong
-    to the datapath, which keeps running: they change only at a commit
+    to the datapath, which keeps running. They change only at a commit
     edge, where the reset values are committed like a write, so every unit
     takes them at the same word and valid gaps never change an output
     value.
