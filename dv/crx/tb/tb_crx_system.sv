@@ -225,7 +225,18 @@ module tb_crx_system;
     if (tx_in_valid && tx_in_ready) source_word <= source_word + 1;
 
     // Line: every coded word feeds the channel
-    if (fec_tx_rst_n && tx_out_valid === 1'b1) ch.add_stream_word(tx_out_data);
+    if (fec_tx_rst_n && tx_out_valid === 1'b1) begin
+      ch.add_stream_word(tx_out_data);
+      sent_words.push_back(tx_out_data);
+    end
+
+    // Receiver output words and pilot events for the block report
+    if (crx_out_valid === 1'b1) begin
+      out_llr.push_back(crx_out_llr);
+      out_erase.push_back(crx_out_erase);
+    end
+    if (u_crx.bps_valid === 1'b1) note_pilots(u_crx.bps_tag, u_crx.bps_x, u_crx.bps_y);
+    if (u_crx.pil_ev_valid === 1'b1) note_events();
 
     // Receiver lock
     if (crx_lock === 1'b1) locked_cycles <= locked_cycles + 1;
@@ -239,7 +250,9 @@ module tb_crx_system;
       if (rx_out_sob) received_word = 0;
       if (received_word < BLOCK_WORDS) received[received_word] = rx_out_data;
       received_word++;
-      if (rx_out_eob) check_block(rx_out_status);
+      if (rx_out_eob) begin
+        check_block(rx_out_status);
+      end
     end
   end
 
@@ -251,6 +264,8 @@ module tb_crx_system;
     index = block_of_hash.exists(h) ? block_of_hash[h] : -1;
     if (status[0]) blocks_clean++;
     if (index >= 0) blocks_exact++;
+    if (index >= 0) fec_status[index] = status;
+    else wrong_status.push_back(status);
 
     // From the first clean exact block on, every block must be clean, exact and the next one sent
     if (!counting && status[0] && index >= 0) begin
@@ -269,6 +284,218 @@ module tb_crx_system;
       end
       if (index >= 0) last_block = index;
     end
+  endfunction
+
+  // Block report: what the receiver erased and got wrong in each FEC block of the line
+  localparam int BLOCK_BITS = 16384;
+  localparam int ROW_BITS = 128;
+  localparam int WEAK_LEVEL = 48;
+
+  bit [159:0]         sent_words[$];
+  bit [799:0]         out_llr[$];
+  bit [7:0]           out_erase[$];
+  bit [31:0]          fec_status[int];
+  bit [31:0]          wrong_status[$];
+  int                 pilot_min_x[int];
+  int                 pilot_min_y[int];
+  bit                 ev_locked[int];
+  bit                 ev_dis[int];
+  bit                 ev_slip[int];
+  bit                 ev_bad[int];
+  bit [1:0]           ev_rot_x[int];
+  bit [1:0]           ev_rot_y[int];
+  int                 lane_x_now;
+  int                 lane_y_now;
+
+  function automatic int component_min(bit [419:0] word, int lane);
+    int i;
+    int q;
+    i = $signed(word[20*lane+:10]);
+    q = $signed(word[20*lane+10+:10]);
+    if (i < 0) i = -i;
+    if (q < 0) q = -q;
+    return i < q ? i : q;
+  endfunction
+
+  // Keep the smaller pilot component of each raw output by word tag
+  function automatic void note_pilots(int tag, bit [419:0] x, bit [419:0] y);
+    pilot_min_x[tag] = component_min(x, u_crx.pil_lane_x);
+    pilot_min_y[tag] = component_min(y, u_crx.pil_lane_y);
+  endfunction
+
+  function automatic void note_events();
+    int w;
+    w = u_crx.pil_ev_tag;
+    ev_locked[w] = u_crx.acq_state == 2'd3;
+    ev_dis[w] = u_crx.pil_ev_disagree;
+    ev_slip[w] = u_crx.pil_ev_slip;
+    ev_bad[w] = u_crx.pil_ev_flags != 0 || u_crx.bps_outlier_x || u_crx.bps_outlier_y;
+    ev_rot_x[w] = u_crx.pil_rot_x;
+    ev_rot_y[w] = u_crx.pil_rot_y;
+  endfunction
+
+  function automatic bit sent_bit(longint p);
+    return sent_words[p/160][p%160];
+  endfunction
+
+  // Data offset of the output words: output word o carries data symbols 20 o + offset onwards
+  function automatic int find_offset(int first_word);
+    int best;
+    int best_agree;
+    int nominal;
+    best = 0;
+    best_agree = -1;
+    nominal = ch.data_index_at(ch.sample_of(first_word, 0)) - 20 * first_word;
+    for (int delta = -45; delta <= 45; delta++) begin
+      int agree;
+      agree = 0;
+      for (int o = first_word; o < first_word + 16; o++)
+        for (int lane = 0; lane < 160; lane++) begin
+          longint p;
+          p = 8 * (20 * longint'(o) + nominal + delta) + lane;
+          if (p < 0 || p >= 160 * sent_words.size()) continue;
+          if (($signed(out_llr[o][5*lane+:5]) < 0) == sent_bit(p)) agree++;
+        end
+      if (agree > best_agree) begin
+        best_agree = agree;
+        best = nominal + delta;
+      end
+    end
+    $display("system: output word %0d aligned to data offset %0d (%0d of %0d signs agree)", first_word, best,
+             best_agree, 16 * 160);
+    return best;
+  endfunction
+
+  // Tally erasures, errors and events per FEC block, then report the blocks that were not clean and exact
+  function automatic void block_report();
+    int first_locked;
+    int offset;
+    int blocks;
+    int erased[int];
+    int longest[int];
+    int run[int];
+    int columns[int];
+    int errors_hard[int];
+    int errors_sure[int];
+    int unlocked[int];
+    int col_count[int][int];
+    string causes[int];
+    int n_dis_weak;
+    int n_dis_rot;
+    int n_slip;
+    int n_bad;
+    int n_fail;
+
+    first_locked = -1;
+    foreach (out_erase[o])
+      if (out_erase[o] == 0 && first_locked < 0 && o > 100) first_locked = o;
+    if (first_locked < 0) begin
+      $display("system: block report skipped, no unerased output word");
+      return;
+    end
+    offset = find_offset(first_locked);
+
+    // Check the alignment word at the start of every transmitted block
+    for (longint k = 0; BLOCK_BITS * (k + 1) <= 160 * sent_words.size(); k++) begin
+      bit [63:0] align;
+      for (int b = 0; b < 64; b++) align[b] = sent_bit(BLOCK_BITS * k + b);
+      if (align != 64'hB5D38A1E_6C47F902 && k < 3)
+        $display("system: transmitted block %0d starts with %016h, not the alignment word", k, align);
+    end
+
+    // Positions of every output lane
+    foreach (out_llr[o]) begin
+      for (int lane = 0; lane < 160; lane++) begin
+        longint p;
+        int k;
+        int pos;
+        int v;
+        p = 8 * (20 * longint'(o) + offset) + lane;
+        if (p < 0 || p >= 160 * sent_words.size()) continue;
+        k = p / BLOCK_BITS;
+        pos = p % BLOCK_BITS;
+        if (!erased.exists(k)) begin
+          erased[k] = 0;
+          longest[k] = 0;
+          run[k] = 0;
+          errors_hard[k] = 0;
+          errors_sure[k] = 0;
+          unlocked[k] = 0;
+          causes[k] = "";
+        end
+        if (out_erase[o][lane/20]) begin
+          erased[k]++;
+          run[k]++;
+          if (run[k] > longest[k]) longest[k] = run[k];
+          if (!col_count[k].exists(pos % ROW_BITS)) col_count[k][pos%ROW_BITS] = 0;
+          col_count[k][pos%ROW_BITS]++;
+        end else begin
+          run[k] = 0;
+          v = $signed(out_llr[o][5*lane+:5]);
+          if (v != 0 && (v < 0) != sent_bit(p)) begin
+            errors_hard[k]++;
+            if (v >= 8 || v <= -8) errors_sure[k]++;
+          end
+        end
+        if (lane == 0 && out_erase[o] == 8'hFF && !(ev_locked.exists(o) && ev_locked[o])) unlocked[k]++;
+      end
+    end
+
+    // Pilot events by the words whose regions they erase
+    foreach (ev_locked[w]) begin
+      string text;
+      int k;
+      if (!ev_locked[w]) continue;
+      text = "";
+      if (ev_dis[w]) begin
+        bit is_weak;
+        is_weak = (pilot_min_x.exists(w + 1) && pilot_min_x[w+1] < WEAK_LEVEL) ||
+            (pilot_min_y.exists(w + 1) && pilot_min_y[w+1] < WEAK_LEVEL);
+        text = $sformatf(" dis@%0d(%s x%0d y%0d)", w, is_weak ? "weak" : "turned",
+                         pilot_min_x.exists(w + 1) ? pilot_min_x[w+1] : -1,
+                         pilot_min_y.exists(w + 1) ? pilot_min_y[w+1] : -1);
+        if (is_weak) n_dis_weak++;
+        else n_dis_rot++;
+      end
+      if (ev_slip[w]) begin
+        text = {text, $sformatf(" slip@%0d(x%0d>%0d y%0d>%0d)", w, ev_rot_x.exists(w - 1) ? ev_rot_x[w-1] : 0,
+                                ev_rot_x.exists(w + 1) ? ev_rot_x[w+1] : 0, ev_rot_y.exists(w - 1) ? ev_rot_y[w-1] : 0,
+                                ev_rot_y.exists(w + 1) ? ev_rot_y[w+1] : 0)};
+        n_slip++;
+      end
+      if (ev_bad[w]) begin
+        text = {text, $sformatf(" flagged@%0d", w)};
+        n_bad++;
+      end
+      if (text == "") continue;
+      k = (8 * (20 * longint'(w) + offset)) / BLOCK_BITS;
+      if (erased.exists(k)) causes[k] = {causes[k], text};
+      if (erased.exists(k + 1) && (8 * (20 * longint'(w + 3) + offset)) / BLOCK_BITS != k)
+        causes[k+1] = {causes[k+1], text};
+    end
+
+    // Column rule count per block
+    foreach (erased[k]) begin
+      columns[k] = 0;
+      if (col_count.exists(k)) foreach (col_count[k][c]) if (col_count[k][c] >= 2) columns[k]++;
+    end
+
+    $display("system: block report, per transmitted block: FEC status, erased positions, longest run, columns with 2 or more, hard errors (|LLR| >= 8), pilot events");
+    foreach (fec_status[k]) begin
+      bit [31:0] status;
+      status = fec_status[k];
+      blocks++;
+      if (!erased.exists(k)) continue;
+      if (status[0] && erased[k] == 0 && causes[k] == "") continue;
+      if (!status[0]) n_fail++;
+      $display("system: block %0d %s status %08h erased %0d run %0d columns %0d errors %0d (%0d) unlocked %0d%s", k,
+               status[0] ? "clean" : (status[4] ? "low-confidence" : (status[1] ? "uncorrectable" : "not clean")),
+               status, erased[k], longest[k], columns[k], errors_hard[k], errors_sure[k], unlocked[k], causes[k]);
+    end
+    foreach (wrong_status[i])
+      $display("system: a block with a payload that matches no transmitted block, status %08h", wrong_status[i]);
+    $display("system: %0d blocks with an exact payload, %0d of them not clean; over the locked words %0d disagreements at a weak pilot, %0d at a turned pilot, %0d confirmed slips, %0d flagged words",
+             blocks, n_fail, n_dis_weak, n_dis_rot, n_slip, n_bad);
   endfunction
 
   // Drive the source and the receiver input at the falling edge
@@ -307,6 +534,7 @@ module tb_crx_system;
     $display("system: %0d input words, %0d blocks out, %0d clean, %0d exact, %0d checked after the first clean one, %0d failed",
              words_in, blocks_out, blocks_clean, blocks_exact, blocks_checked, block_errors);
     $display("system: the receiver was locked in %0d cycles", locked_cycles);
+    block_report();
     if (ch.stream_underruns > 0) begin
       errors++;
       $error("system: the channel ran out of coded bits %0d times", ch.stream_underruns);
