@@ -122,8 +122,10 @@ still lies between the inner and the outer level, so that a data symbol
 with an inner component is mostly rejected. A pilot bit pair (b_I, b_Q) has the corner index of
 the signs it sends (0 gives +3L). The rotation of a received pilot against
 a predicted one is n = (c_received - c_predicted) mod 4, so that the
-received pilot is the predicted one times i^n. An invalid pilot has no
-rotation and never equals any predicted pilot.
+received pilot is the predicted one times i^n. Every pilot has a corner and
+a rotation, valid or not. A pilot that is not valid is called weak. The PRBS
+checkers never take a weak pilot as correct, and section Tracking says when
+a weak pilot agrees with the tracked quadrant.
 
 Quadrant correction q (0..3) turns a symbol by ``exp(-i pi q/2)``:
 
@@ -242,7 +244,7 @@ predicts
 A pilot is correct for a checker if it is valid, the checker has already
 taken four pilots, and both bits equal the prediction. The checker then
 shifts both bits of the turned-back corner in (R becomes R[4:0], b_I, b_Q),
-whether correct or not, and an invalid pilot shifts in the bits of its
+whether correct or not, and a weak pilot shifts in the bits of its
 turned-back signs in the same way. A correct
 pilot adds one to the checker's run count, any other pilot sets it to 0.
 The pilot count saturates at 4.
@@ -277,14 +279,26 @@ agreeing. From the next release on, S is LOCKED and the tracker runs.
 
 At a LOCKED release w the decision pilot is pilot w+1. For each output, let
 T be its quadrant at pilot w and q1, q2, q3 the rotations of pilots w+1,
-w+2, w+3 against their predictions, minus T, mod 4 (an invalid pilot has no
-q and equals nothing). With C the local SLIP_CONFIRM:
+w+2, w+3 against their predictions, minus T, mod 4. With C the local
+SLIP_CONFIRM:
 
-* q1 = 0: the pilot agrees, and T stays.
-* q1 nonzero and equal to q2 if C >= 2, and to q3 if C = 3: a slip is
-  confirmed at pilot w+1, and T becomes T + q1 from pilot w+1 on.
-* otherwise: a disagreement at pilot w+1, and T stays. An invalid pilot
-  w+1 is therefore always a disagreement, also with C = 1.
+* q1 = 0 and pilot w+1 valid: the pilot agrees, and T stays.
+* q1 = 0, pilot w+1 weak, the decision at pilot w an agreement, and pilot
+  w+2 valid with q2 = 0: the pilot agrees, and T stays.
+* q1 nonzero, pilot w+1 valid, and q1 equal to q2 with pilot w+2 valid if
+  C >= 2, and to q3 with pilot w+3 valid if C = 3: a slip is confirmed at
+  pilot w+1, and T becomes T + q1 from pilot w+1 on.
+* otherwise: a disagreement at pilot w+1, and T stays. A weak pilot w+1
+  therefore never confirms a slip, also with C = 1.
+
+The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
+15 dB about one pilot component in 2,400 falls below 1.5 L through noise
+alone, while its signs stay right, and the two erased regions (up to 340
+positions) made the FEC block that held them low-confidence. The valid
+pilots on both sides guard the case in which the pilot lane holds data,
+after a sample slip, because a data symbol agrees by its signs alone in one
+case of four. The decision at pilot w is an agreement only if pilot w was
+valid, since a weak pilot w would have needed pilot w+1 valid.
 
 Pilots w+2 and w+3 are then judged again at their own releases against the
 new T, so the pilots that confirmed a slip agree. The release gives
@@ -348,18 +362,21 @@ p, whose pilot is aligned pilot k = w + wrap_p.
        ``CRX_WFLAG_SAT`` nor either outlier flag set (an outlier of one
        output clears the bit of both)
 
-For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
-counts as erased if pilot w+2 is invalid or its rotation against T at pilot
-w+1 is not 0, or if the decision at pilot w+1 is a disagreement. Every
-outcome of the pending decision then erases the region, so the rule is
-exact.
+For k = w+1 the decision at pilot w+2 is not yet made. Region w+2 counts
+as erased if the decision at pilot w+1 is a disagreement, or if pilot w+2
+would not agree by the rules of section Tracking, with T taken after the
+decision at pilot w+1. Pilot w+2 agrees when its rotation against that T is
+0 and either it is valid, or the decision at pilot w+1 is an agreement and
+pilot w+3 is valid with rotation 0 against that T. These pilots are all in
+the delay line, and every other outcome of the pending decision erases the
+region, so the rule is exact.
 
 Events and status
 -----------------
 
 ``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
-the state that produces it, and every event bit and ``pil_fb_dd_*`` are 0
-while ``pil_ev_valid`` is low. The status outputs hold:
+the state that produces it. Every event bit, ``pil_fb_quad_*``,
+``pil_fb_pilot_*`` and ``pil_fb_dd_*`` are 0 while ``pil_ev_valid`` is low. The status outputs hold:
 
 .. list-table::
    :header-rows: 1
