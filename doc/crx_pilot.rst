@@ -289,7 +289,7 @@ SLIP_CONFIRM:
   C >= 2, and to q3 with pilot w+3 valid if C = 3: a slip is confirmed at
   pilot w+1, and T becomes T + q1 from pilot w+1 on.
 * otherwise: a disagreement at pilot w+1, and T stays. A weak pilot w+1
-  therefore never confirms a slip, also with C = 1.
+  is therefore never a slip, also with C = 1.
 
 The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
 15 dB about one pilot component in 2,400 falls below 1.5 L through noise

@@ -184,6 +184,8 @@ class Receiver:
         self.bps_queue = []
         self.unwrapped = [0, 0]
         self.outputs = []
+        self.ideal = None
+        self.ideal_map = None
 
     def filter(self, ext):
         # Equalizer output j uses extended samples 2j + 8 - k
@@ -241,12 +243,28 @@ class Receiver:
         w0, y0, z0, win0, ph0 = self.bps_queue.pop(0)
         total = sum(self.metrics[-3:]) if len(self.metrics) >= 3 else sum(self.metrics)
         result = []
+        if self.ideal is not None and w0 >= self.cma_words and self.ideal_map is None:
+            self.ideal_map = align_outputs(self.ideal, self.outputs[-400:])
         for p in range(2):
             b = int(np.argmin(total[p]))
             index = b - 16
             prev = self.unwrapped[p]
-            candidates = [index + 32 * m for m in range(-8, 9)]
-            best = min(candidates, key=lambda c: (abs(c - prev), c))
+            src, shift = self.ideal_map[p] if self.ideal_map is not None else (0, 0)
+            if self.ideal_map is not None and 0 <= w0 * SYMS + shift and (w0 + 2) * SYMS + shift <= len(
+                    self.ideal.symbols[src]):
+                # Take the phase of words w-1, w and w+1 from their sent symbols instead of the search
+                sent = self.ideal.symbols[src]
+                here = w0 * SYMS + shift
+                self.ideal_corr[p].append(np.sum(z0[p] * np.conj(sent[here:here + SYMS])))
+                if len(self.ideal_corr[p]) > 2:
+                    self.ideal_corr[p].pop(0)
+                ahead = self.bps_queue[0][2][p]
+                corr_next = np.sum(ahead * np.conj(sent[here + SYMS:here + 2 * SYMS]))
+                angle = np.angle(sum(self.ideal_corr[p]) + corr_next) * 128 / (2 * np.pi)
+                best = angle + 128 * round((prev - angle) / 128)
+            else:
+                candidates = [index + 32 * m for m in range(-8, 9)]
+                best = min(candidates, key=lambda c: (abs(c - prev), c))
             self.unwrapped[p] = best
             result.append(best)
         u = np.array(result)
@@ -288,11 +306,36 @@ class Receiver:
             self.window = np.zeros((4, TAPS), dtype=complex)
 
 
-def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words, fixed_freq=False, locked_gain=None):
+def align_outputs(chan, outputs):
+    # Sent polarization and symbol shift of each output, by the rings of the decided points
+    start = outputs[0][0] * SYMS
+    out = np.concatenate([s for _, s, _ in outputs], axis=1)
+    length = out.shape[1]
+    sent = chan.symbols * LVL
+    found = []
+    for p in range(2):
+        best = None
+        for src in range(2):
+            for shift in range(-2 * SYMS, 2 * SYMS + 1):
+                lo = start + shift
+                if lo < 0 or lo + length > sent.shape[1]:
+                    continue
+                agree = np.mean(ring(out[p]) == ring(sent[src, lo:lo + length]))
+                if best is None or agree > best[0]:
+                    best = (agree, src, shift)
+        found.append((best[1], best[2]))
+    return found
+
+
+def run_point(esn0_db, words, seed, channel_args, cma_words, skip_words, fixed_freq=False, locked_gain=None,
+              ideal_phase=False):
     rng = np.random.default_rng(seed)
     chan = Channel(words, esn0_db, rng, **channel_args)
     rx = Receiver(cma_words)
     rx.locked_gain = locked_gain
+    if ideal_phase:
+        rx.ideal = chan
+        rx.ideal_corr = [[], []]
     if fixed_freq:
         rx.freq = channel_args.get("offset_hz", 0.0) / SYMBOL_RATE
         rx.fixed_freq = True
@@ -429,6 +472,9 @@ def main():
     parser.add_argument("--linewidth", type=float, help="override the channel's combined linewidth in Hz")
     parser.add_argument("--offset-hz", type=float, help="override the channel's frequency offset")
     parser.add_argument("--rotation", type=float, help="polarization rotation of the Stokes vector in rad/s")
+    parser.add_argument("--ideal-phase", action="store_true",
+                        help="after the CMA words, derotate each word by the phase of its sent symbols and its neighbours' "
+                        "instead of the phase search's")
     parser.add_argument("--csv")
     parser.add_argument("--check", action="store_true",
                         help="check each point against theory (at most 1 dB worse, 0.3 dB better) and exit 1 on a miss")
@@ -444,7 +490,7 @@ def main():
     for esn0 in args.esn0:
         start = time.time()
         result = run_point(esn0, args.words, args.seed, channel, args.cma_words, args.skip_words, args.fixed_freq,
-                           args.locked_freq_gain)
+                           args.locked_freq_gain, args.ideal_phase)
         if result is None:
             print(f"crx_float: {args.channel} Es/N0 {esn0:.2f} dB: never locked")
             rows.append((esn0, None, 0, theory_ber(esn0)))
