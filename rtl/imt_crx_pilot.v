@@ -488,10 +488,10 @@ module imt_crx_pilot (
   assign pil_fb_tag = pil_tag_s1;
   assign pil_fb_lane_x = lane_x;
   assign pil_fb_lane_y = lane_y;
-  assign pil_fb_quad_x = !acq_lock ? 2'd0 : (wrap_x ? quad_next_x : quad_cur_x);
-  assign pil_fb_quad_y = !acq_lock ? 2'd0 : (wrap_y ? quad_next_y : quad_cur_y);
-  assign pil_fb_pilot_x = !acq_lock ? 2'd0 : {fb_pred_x[0], fb_pred_x[1]};
-  assign pil_fb_pilot_y = !acq_lock ? 2'd0 : {fb_pred_y[0], fb_pred_y[1]};
+  assign pil_fb_quad_x = !track_run ? 2'd0 : (wrap_x ? quad_next_x : quad_cur_x);
+  assign pil_fb_quad_y = !track_run ? 2'd0 : (wrap_y ? quad_next_y : quad_cur_y);
+  assign pil_fb_pilot_x = !track_run ? 2'd0 : {fb_pred_x[0], fb_pred_x[1]};
+  assign pil_fb_pilot_y = !track_run ? 2'd0 : {fb_pred_y[0], fb_pred_y[1]};
   assign pil_fb_dd_x      = pil_rel_s1 && acq_lock && !pil_bad_s1 &&
       (wrap_x ? !(erase_tail || erase_after) : !(erase_head || erase_tail));
   assign pil_fb_dd_y      = pil_rel_s1 && acq_lock && !pil_bad_s1 &&

@@ -59,7 +59,11 @@ module imt_crx_pilot_track (
   wire [1:0] confirm_eff = confirm == 2'd0 ? 2'd1 : confirm;
   wire same_2 = ok_2 && q_2 == q_1;
   wire same_3 = ok_3 && q_3 == q_1;
-  wire agree = ok_1 && q_1 == 2'd0;
+
+  // Take a weak pilot with the predicted signs when valid pilots on both sides agree
+  wire held_cur = dec_cur == PIL_DEC_GOOD[1:0];
+  wire weak_ok_1 = held_cur && ok_2 && q_2 == 2'd0;
+  wire agree = q_1 == 2'd0 && (ok_1 || weak_ok_1);
   wire slip = ok_1 && !agree && (confirm_eff == 2'd1 || (same_2 && (confirm_eff == 2'd2 || same_3)));
 
   assign dec_next  = agree ? PIL_DEC_GOOD[1:0] : (slip ? PIL_DEC_SLIP[1:0] : PIL_DEC_DIS[1:0]);
@@ -68,7 +72,9 @@ module imt_crx_pilot_track (
 
   // Judge the pilot after the decision pilot against the new quadrant
   wire [1:0] q_2_after = corner_2 - pcorner_2 - quad_next;
-  assign after_bad = !ok_2 || q_2_after != 2'd0;
+  wire [1:0] q_3_after = corner_3 - pcorner_3 - quad_next;
+  wire weak_ok_2 = agree && ok_3 && q_3_after == 2'd0;
+  assign after_bad = q_2_after != 2'd0 || !(ok_2 || weak_ok_2);
 
   // Update at every locked release
   always @(posedge clk or negedge rst_n) begin

@@ -31,6 +31,10 @@ module imt_crx_pilot_checker (
     input logic [15:0] pil_fb_tag,
     input logic        pil_fb_dd_x,
     input logic        pil_fb_dd_y,
+    input logic [ 1:0] pil_fb_quad_x,
+    input logic [ 1:0] pil_fb_quad_y,
+    input logic [ 1:0] pil_fb_pilot_x,
+    input logic [ 1:0] pil_fb_pilot_y,
     input logic        pil_ev_valid,
     input logic [15:0] pil_ev_tag,
     input logic        pil_ev_lane_ok,
@@ -73,6 +77,10 @@ module imt_crx_pilot_checker (
   a_erased_unless_locked :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (pil_valid && $past(acq_state) != ST_LOCKED) |-> &pil_erase);
+  a_feedback_zero_between :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    !pil_fb_valid |-> (pil_fb_quad_x == 2'd0 && pil_fb_quad_y == 2'd0 && pil_fb_pilot_x == 2'd0 &&
+                       pil_fb_pilot_y == 2'd0));
   a_dd_only_locked :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (pil_fb_dd_x || pil_fb_dd_y) |-> (pil_fb_valid && acq_state == ST_LOCKED));
@@ -175,6 +183,10 @@ bind imt_crx_pilot imt_crx_pilot_checker u_crx_pilot_checker (
     .pil_fb_tag      (pil_fb_tag),
     .pil_fb_dd_x     (pil_fb_dd_x),
     .pil_fb_dd_y     (pil_fb_dd_y),
+    .pil_fb_quad_x   (pil_fb_quad_x),
+    .pil_fb_quad_y   (pil_fb_quad_y),
+    .pil_fb_pilot_x  (pil_fb_pilot_x),
+    .pil_fb_pilot_y  (pil_fb_pilot_y),
     .pil_ev_valid    (pil_ev_valid),
     .pil_ev_tag      (pil_ev_tag),
     .pil_ev_lane_ok  (pil_ev_lane_ok),
@@ -226,11 +238,14 @@ module imt_crx_pilot_track_checker (
     input logic       track_run,
     input logic       track_load,
     input logic       ok_1,
+    input logic       ok_2,
     input logic [1:0] dec_next,
+    input logic [1:0] dec_cur,
     input logic [1:0] quad_cur,
     input logic [1:0] quad_next
 );
 
+  localparam logic [1:0] DEC_GOOD = 2'd0;
   localparam logic [1:0] DEC_SLIP = 2'd1;
 
   // The quadrant moves only on a confirmed slip, and never on an invalid pilot
@@ -240,6 +255,9 @@ module imt_crx_pilot_track_checker (
   a_no_slip_on_invalid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     (track_run && !ok_1) |-> dec_next != DEC_SLIP);
+  a_weak_agrees_between_valid :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (track_run && !ok_1 && dec_next == DEC_GOOD) |-> (dec_cur == DEC_GOOD && ok_2));
   a_load_or_run :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     !(track_run && track_load));
@@ -252,7 +270,9 @@ bind imt_crx_pilot_track imt_crx_pilot_track_checker u_crx_pilot_track_checker (
     .track_run (track_run),
     .track_load(track_load),
     .ok_1      (ok_1),
+    .ok_2      (ok_2),
     .dec_next  (dec_next),
+    .dec_cur   (dec_cur),
     .quad_cur  (quad_cur),
     .quad_next (quad_next)
 );

@@ -278,12 +278,23 @@ module tb_crx_pilot;
   bit exp_slip[MAX_WORDS + 8];
   int track_lag[2][MAX_WORDS + 8];
   bit exp_dis[MAX_WORDS + 8];
+  bit exp_weak[MAX_WORDS + 8];
   int n_exp_slip;
   int n_exp_dis;
 
+  // A weak pilot with the predicted signs agrees when the pilots on both sides are undisturbed
+  function automatic bit weak_held(input int k);
+    return k > 0 && !exp_slip[k-1] && !exp_dis[k-1] && !exp_weak[k-1] && !exp_slip[k+1] && !exp_dis[k+1] &&
+        !exp_weak[k+1];
+  endfunction
+
+  function automatic bit dis_at(input int k);
+    return exp_dis[k] || (exp_weak[k] && !weak_held(k));
+  endfunction
+
   // Region k lies between aligned pilots k-1 and k
   function automatic bit region_erased(input int k);
-    return exp_slip[k] || exp_dis[k] || (k > 0 && exp_dis[k-1]);
+    return exp_slip[k] || dis_at(k) || (k > 0 && dis_at(k - 1));
   endfunction
 
   function automatic bit word_flagged(input int w);
@@ -357,6 +368,7 @@ module tb_crx_pilot;
       track_lag[1][k] = -1;
       exp_slip[k] = 1'b0;
       exp_dis[k]  = 1'b0;
+      exp_weak[k] = 1'b0;
     end
     n_exp_slip = 0;
     n_exp_dis  = 0;
@@ -388,12 +400,18 @@ module tb_crx_pilot;
   // Turn pilot k of output p by 1, 2 or 3 quarters (kinds 1, 6 and 5), or take
   // it off the corners (kind 2) or to the inner level (kind 4). With
   // SLIP_CONFIRM 1 a turn is a slip at the pilot and a slip back at the next one.
+  // A weak pilot whose signs are the predicted ones is judged by its neighbours.
   task automatic add_bad_pilot(input int p, input int k, input int kind);
-    int kk, m;
+    int kk, m, n, src;
     kk = k + (sc_lane + common_delay()) / SYMS;
     m = raw_pilot(p, k);
+    n = tx_index(m - sc_delay[p]);
+    src = sc_src[p];
+    if (p == 1 && sc_singular && m / SYMS >= sc_switch_word) src = sc_src_y_after;
     ch_corrupt[p][m] = kind;
-    if (cfg_slip_confirm == 2'd1 && kind != 2 && kind != 4) begin
+    if (kind == 4 || (kind == 2 && tx_i[src][n] > 0 && tx_q[src][n] < 0)) begin
+      exp_weak[kk] = 1'b1;
+    end else if (cfg_slip_confirm == 2'd1 && kind != 2 && kind != 4) begin
       if (!exp_slip[kk]) n_exp_slip++;
       if (!exp_slip[kk+1]) n_exp_slip++;
       exp_slip[kk] = 1'b1;
@@ -588,10 +606,10 @@ module tb_crx_pilot;
       end
       if (a_ev_disagree) begin
         n_dis_seen++;
-        check(exp_dis[w+1] || (sc_drop_n >= 0 && w >= drop_word - 4),
+        check(dis_at(w + 1) || (sc_drop_n >= 0 && w >= drop_word - 4),
               $sformatf("disagreement at pilot %0d is an injected one", w + 1));
       end
-      if (a_ev_slip && sc_drop_n < 0) check(!exp_dis[w+1], "no slip on a disturbed pilot");
+      if (a_ev_slip && sc_drop_n < 0) check(!exp_dis[w+1] && !exp_weak[w+1], "no slip on a disturbed pilot");
       if (a_ev_valid && a_state == CRX_ST_LOCKED) check_feedback(w);
       if (restart_block >= 0 && w > 64 * restart_block && w < 64 * restart_block + 100) begin
         check((w == 64 * restart_block + 1) == (a_fb_lane_x == 5'(sc_lane + sc_delay[0])), $sformatf(
@@ -1066,6 +1084,16 @@ module tb_crx_pilot;
 
   // Checks common to the scenarios with injected steps and pilots
   task automatic check_slips(input string name, input int extra_dis, input bit exact_lock = 1'b1);
+    int n_weak;
+    int n_weak_dis;
+    n_weak = 0;
+    n_weak_dis = 0;
+    for (int k = 0; k < MAX_WORDS + 8; k++) begin
+      if (exp_weak[k]) n_weak++;
+      if (exp_weak[k] && !weak_held(k)) n_weak_dis++;
+    end
+    $display("%s: %0d weak pilots with the predicted signs, %0d of them next to a disturbed pilot", name, n_weak,
+             n_weak_dis);
     if (exact_lock) begin
       check(first_locked == int'(cfg_cma_words) + LANE_RELEASES + CHECKER_FILL + CRX_SYNC_PILOTS, $sformatf(
             "%s: first LOCKED release %0d", name, first_locked));
@@ -1075,8 +1103,8 @@ module tb_crx_pilot;
           "%s: lock at word %0d within %0d", name, lock_word, lock_bound()));
     check(n_slip_seen == n_exp_slip, $sformatf("%s: %0d slips for %0d injected", name, n_slip_seen,
                                                n_exp_slip));
-    check(n_dis_seen == n_exp_dis + extra_dis, $sformatf("%s: %0d disagreements for %0d injected",
-                                                          name, n_dis_seen, n_exp_dis));
+    check(n_dis_seen == n_exp_dis + n_weak_dis + extra_dis, $sformatf(
+          "%s: %0d disagreements for %0d injected", name, n_dis_seen, n_exp_dis + n_weak_dis));
     check(n_erased_syms <= 20 * n_slip_seen + 40 * n_dis_seen, $sformatf(
           "%s: %0d erased symbols for %0d slips and %0d disagreements", name, n_erased_syms,
           n_slip_seen, n_dis_seen));
@@ -1107,6 +1135,13 @@ module tb_crx_pilot;
     add_bad_pilot(0, 580, 5);
     add_bad_pilot(1, 590, 6);
     add_bad_pilot(0, 596, 2);
+    add_bad_pilot(1, 620, 4);
+    add_bad_pilot(0, 626, 4);
+    add_bad_pilot(0, 627, 1);
+    add_bad_pilot(0, 630, 4);
+    add_bad_pilot(1, 630, 4);
+    add_bad_pilot(1, 633, 6);
+    add_bad_pilot(1, 634, 4);
     word_outlier[600] = 2'b01;
     word_flags[606] = 2'b10;
     word_outlier[612] = 2'b10;
