@@ -433,7 +433,10 @@ quadrant per raw symbol. All expected values come from that stimulus:
   symbol turned by the channel quadrant minus the tracked quadrant of the
   pilot before its region, and so an unerased one to the sent symbol.
 * Every erase bit equals the region rule applied to the injected slips and
-  disturbed pilots, and flagged words are erased whole.
+  disturbed pilots, and flagged words are erased whole. A weak pilot with
+  the predicted signs is expected to agree when no pilot next to it is
+  disturbed, and to disagree otherwise. The scenarios never disturb the
+  other output next to a weak pilot, where this rule would not be exact.
 * One slip event per injected step at the pilot the step first reaches, one
   disagreement per disturbed pilot, and no other event.
 * The feedback lane, quadrant, pilot bits and DD bit of each output.
@@ -455,8 +458,9 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - steps
      - Quarter, half and three-quarter turns at each of the 21 symbol
        positions on X, Y or both, pilots turned by a quarter and pilots off
-       the corners, an outlier, a saturated word, then a restart and a new
-       lock
+       the corners, weak pilots with the predicted signs alone, on both
+       outputs at once and next to a turned pilot, an outlier, a saturated
+       word, then a restart and a new lock
    * - swap_skew1_wrap
      - Swapped outputs, Y one symbol late with the pilot in lane 20, so the
        delayed pilot wraps into the next word, SLIP_CONFIRM 3, and a slip
@@ -494,12 +498,15 @@ quadrant per raw symbol. All expected values come from that stimulus:
        every 10 to 13 words: a step on X or on both outputs, a disturbed
        pilot, a saturated word or an outlier
 
-The test passes with more than 150,000 checks and no error. It was run with
-the simulator on seeds 1 to 40, with a random start state of each unit on
-two seeds, and with Verilator (``--binary --timing --assert``) on two
-seeds. Verilator's line coverage of the five RTL files over seeds 1 and 2 leaves
-one line unreached: the negation of -512, which the phase search never
-gives. The bound checkers
+The test passes with more than 150,000 checks and no error. With the
+weak-pilot rule it was run with the simulator on seeds 1 to 40 (441 weak
+pilots with the predicted signs, 80 of them next to a disturbed pilot) and
+with a random start state of the pilot unit and of the acquisition unit on
+one seed each. The same testbench fails on the tracker without the rule,
+with 254 errors on seed 1. The runs with Verilator (``--binary --timing
+--assert``, two seeds) were made before the rule and not repeated. Their
+line coverage of the five RTL files over seeds 1 and 2 left one line
+unreached: the negation of -512, which the phase search never gives. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic

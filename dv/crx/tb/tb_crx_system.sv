@@ -264,8 +264,13 @@ module tb_crx_system;
     index = block_of_hash.exists(h) ? block_of_hash[h] : -1;
     if (status[0]) blocks_clean++;
     if (index >= 0) blocks_exact++;
-    if (index >= 0) fec_status[index] = status;
-    else wrong_status.push_back(status);
+    // Blocks leave in order, so a wrong payload belongs to the block after the last one placed
+    if (index >= 0) block_placed = index;
+    else if (block_placed >= 0) block_placed++;
+    if (block_placed >= 0) begin
+      fec_status[block_placed] = status;
+      fec_wrong[block_placed] = index < 0;
+    end
 
     // From the first clean exact block on, every block must be clean, exact and the next one sent
     if (!counting && status[0] && index >= 0) begin
@@ -295,7 +300,8 @@ module tb_crx_system;
   bit [799:0]         out_llr[$];
   bit [7:0]           out_erase[$];
   bit [31:0]          fec_status[int];
-  bit [31:0]          wrong_status[$];
+  bit                 fec_wrong[int];
+  int                 block_placed = -1;
   int                 pilot_min_x[int];
   int                 pilot_min_y[int];
   bit                 ev_locked[int];
@@ -486,15 +492,14 @@ module tb_crx_system;
       status = fec_status[k];
       blocks++;
       if (!erased.exists(k)) continue;
-      if (status[0] && erased[k] == 0 && causes[k] == "") continue;
-      if (!status[0]) n_fail++;
-      $display("system: block %0d %s status %08h erased %0d run %0d columns %0d errors %0d (%0d) unlocked %0d%s", k,
+      if (status[0] && !fec_wrong[k] && erased[k] == 0 && causes[k] == "") continue;
+      if (!status[0] || fec_wrong[k]) n_fail++;
+      $display("system: block %0d%s %s status %08h erased %0d run %0d columns %0d errors %0d (%0d) unlocked %0d%s", k,
+               fec_wrong[k] ? " wrong payload," : "",
                status[0] ? "clean" : (status[4] ? "low-confidence" : (status[1] ? "uncorrectable" : "not clean")),
                status, erased[k], longest[k], columns[k], errors_hard[k], errors_sure[k], unlocked[k], causes[k]);
     end
-    foreach (wrong_status[i])
-      $display("system: a block with a payload that matches no transmitted block, status %08h", wrong_status[i]);
-    $display("system: %0d blocks with an exact payload, %0d of them not clean; over the locked words %0d disagreements at a weak pilot, %0d at a turned pilot, %0d confirmed slips, %0d flagged words",
+    $display("system: %0d blocks out, %0d of them not clean or not exact; over the locked words %0d disagreements at a weak pilot, %0d at a turned pilot, %0d confirmed slips, %0d flagged words",
              blocks, n_fail, n_dis_weak, n_dis_rot, n_slip, n_bad);
   endfunction
 
