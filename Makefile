@@ -123,12 +123,13 @@ long:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --jobs $(JOBS)
 
 PYCHECK_RUNS := pycheck-tables pycheck-encoder pycheck-drop pycheck-margin \
-                pycheck-crx-prbs pycheck-crx-tables pycheck-crx-llr pycheck-crx-float
+                pycheck-crx-prbs pycheck-crx-tables pycheck-crx-llr pycheck-crx-float \
+                pycheck-crx-phase
 
 .PHONY: $(PYCHECK_RUNS)
 
 pycheck:
-	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin; the receiver's pilot sequences, constant tables, LLR formulas and floating-point model"
+	@echo "pycheck: galois checks of the code tables, single-error decoding and encoder, the quality-drop margin and the erasure-burst table margin; the receiver's pilot sequences, constant tables, LLR formulas, floating-point model and phase search share"
 	@mkdir -p $(BUILD_DIR)/pycheck
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(PYCHECK_RUNS)
 
@@ -157,6 +158,8 @@ pycheck-crx-llr:
 	$(PYTHON) dv/py/check_crx_llr.py
 
 pycheck-crx-float: crx-pycheck
+
+pycheck-crx-phase: crx-phase-share
 
 elab:
 	@echo "elab: synthesis reads each whole design"

@@ -1,6 +1,6 @@
-# Receiver accuracy runs outside CI
+# Receiver accuracy runs and their short checks
 
-.PHONY: crx-accuracy crx-pycheck
+.PHONY: crx-accuracy crx-pycheck crx-phase-share
 
 CRX_ACC_AWGN ?= 12 13 14 15 16
 CRX_ACC_REFERENCE ?= 14 15 16 17 18
@@ -15,3 +15,6 @@ crx-accuracy:
 
 crx-pycheck:
 	$(PYTHON) dv/py/crx_float_model.py --channel awgn --esn0 16 --check
+
+crx-phase-share:
+	$(PYTHON) dv/py/crx_phase_share.py
