@@ -375,9 +375,10 @@ the count's own error is about 1% of the BER of a seed, or 0.02 dB. On AWGN
 the pooled curves agree within 0.05 dB at every point. On the
 reference channel the RTL is slightly better than the float model, which
 switches from CMA to DD at a fixed word and finds the pilot lane from the
-sent symbols, and whose seed 2 alone lies 0.18 dB above the RTL. The split
-of the penalty between the phase search, the filter and the quantization
-has not been measured.
+sent symbols, and whose seed 2 alone lies 0.18 dB above the RTL. The phase
+search's share of the penalty is measured on the float model (section
+"Phase search share"). The rest has not been split between the filter and
+the quantization.
 
 For tracking, the polarization turns at 50 krad/s about a random Stokes
 axis from the first word on, through the acquisition at 20 dB and the
@@ -465,3 +466,128 @@ and passes when the BER lies between the theory at 16.3 dB and at 15.0 dB
 at least 200 errors counted. It measured 2.57e-3 against the bounds
 1.31e-3 and 4.47e-3. With the decision grid deliberately set to 30 instead
 of 32 the check fails (BER 1.07e-2).
+
+Phase search share
+------------------
+
+``make crx-phase-share``, part of ``make pycheck``, runs the float model
+twice on one channel and takes the difference as the phase search's share
+of the penalty. The channel is AWGN with the plan's combined linewidth of
+200 kHz, at 14 dB and seed 1, for 8,000 words (CMA for 3,000, BER over the
+last 4,000), with the RTL's loop settings (MU_DD 7, the slope alone after
+lock). The first run uses the phase search. The second replaces the
+searched phase of every word after the CMA words by the phase of the word
+and its two neighbours against their sent symbols
+(``dv/py/crx_float_model.py --ideal-phase``). It keeps one phase per word
+and the three-word window, but has no blind-search noise, no phase step of
+pi/64 and no slip. Each BER is turned into the Es/N0 at which theory gives
+it. The check fails if the penalty with the phase search exceeds the
+plan's 0.5 dB, or if the ideal phase is not better than the search. It
+took 22 processor-seconds, and it failed as it should with a search of 16
+test phases instead of 32 (penalty 3.7 dB).
+
+.. list-table:: Phase search share of the float model at BER near 1e-2
+   :header-rows: 1
+
+   * - Channel and run
+     - BER, phase search
+     - BER, ideal phase
+     - Share (dB)
+   * - AWGN, 200 kHz, 14 dB, ``make crx-phase-share``
+     - 1.234e-2 (penalty 0.43 dB)
+     - 1.083e-2 (penalty 0.22 dB)
+     - 0.21
+   * - AWGN, no phase noise, 15 dB, 12,000 words
+     - 5.99e-3
+     - 5.14e-3
+     - 0.20
+   * - Reference channel, 14 dB, 12,000 words (CMA for 6,000, BER over the
+       last 5,000)
+     - 1.297e-2
+     - 1.172e-2
+     - 0.17
+
+The last two rows were run by hand with the options of the first plus
+``--ideal-phase`` where it applies. The phase search takes 0.17 to 0.21 dB,
+somewhat more than the plan's estimate of 0.16 dB, or a third of the
+budget. Because the share is the same without phase noise, it comes from
+the blind estimate's own noise at this Es/N0 rather than from tracking the
+phase noise. The runs with the phase search leave out the regions whose
+pilots disagree, which the ideal runs do not have, so these shares are not
+overstated. The RTL's own point is ``crx_top_ber`` in ``make test``
+(14.5 dB on a static channel, against theory and the reference model).
+
+End to end through the FEC
+--------------------------
+
+The system test ``crx_system_long`` in ``make test`` connects the FEC's
+transmit output through the testbench's channel to the receiver, and the
+receiver's output to the FEC's receive input. The channel maps the coded
+stream to 16QAM with the pilots and applies the reference channel (random
+polarization, DGD 30 ps, 200 kHz, 200 MHz) at an Es/N0 of 15 dB. Every
+register of both blocks keeps its reset value, ERASE_LIMIT (99) among them.
+From the first clean block whose payload matches a transmitted one, the
+test needs 200 blocks in a row that are clean, exact and in order.
+``crx_system`` runs 30 blocks at 20 dB without the offset. A run of
+``crx_system_long`` takes 29,732 input words and 3.5 to 5 minutes on a
+shared machine.
+
+At the end of a run the testbench prints a block report. It aligns the
+receiver's output words with the transmitted stream by their signs, places
+every output lane in its FEC block of 16,384 bits, and counts per block the
+erased positions, the longest run of them, the columns that hold two or
+more, and the wrong signs among the unerased LLRs. It lists the pilot
+unit's events of the locked words that erase regions of the block:
+disagreements, split into those at a weak pilot (a component below 1.5 L)
+and those at a turned pilot, confirmed slips, and words flagged for loss of
+signal, saturation or a metric outlier. Output words erased while the
+receiver is unlocked are counted too.
+
+.. list-table:: ``crx_system_long``, 200 FEC blocks at 15 dB on the reference channel
+   :header-rows: 1
+
+   * - Figure
+     - Before the weak-pilot rule, seed 1
+     - With it, seed 1
+     - With it, seeds 2 and 3
+   * - Clean blocks
+     - 172
+     - 200
+     - 200 and 200
+   * - Blocks with an exact payload
+     - 198
+     - 200
+     - 200 and 200
+   * - Disagreements at a weak pilot
+     - 35
+     - 0
+     - 0
+   * - Disagreements at a turned pilot, confirmed slips, flagged words,
+       unlocked words
+     - 0
+     - 0
+     - 0
+
+Before the rule, every block that was not clean held the two erased
+regions of one or two disagreements and nothing else. Each of the 35
+disagreements was at a pilot whose signs were right but one of whose
+components lay between 37 and 47, below the level of 48. A disagreement
+erases two regions of 20 data symbols, 320 LLRs, which the erase flags
+widen to 340 positions in one run. The FEC's low-confidence rules
+(interface specification, section "Low confidence") flag such a block twice
+over: 340 positions exceed ERASE_LIMIT, and a run of more than 131
+positions sets the column rule (92 to 128 columns held two or more erased
+positions).
+26 blocks were flagged with an exact payload. Two blocks held two
+disagreements each, 680 erased positions, and were reported uncorrectable
+with a wrong payload. Each block held 51 to 80 wrong signs outside the
+erasures, which the FEC corrected in every block without erasures.
+
+Because one erased region (160 LLRs in 8 or 9 flags) already forms a run of
+more than 131 positions, no setting of ERASE_LIMIT keeps a block with an
+erased region clean, so the FEC's registers were left at their reset
+values. The phase search made no slip that the pilots confirmed in these
+runs, so the pilot rule was the only cause. The weak-pilot rule (chapter
+"Pilot unit", section "Tracking") now lets a weak pilot with the predicted
+signs agree when the valid pilots on both sides agree, which removed every
+one of these disagreements.

@@ -90,7 +90,10 @@ Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
 to the acquisition state closes within one cycle. Synthesis of the pilot
 unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, leaves 171 ps of slack on it.
+layout, left 171 ps of slack on it before the weak-pilot rule of section
+Tracking. With the rule, the pilot unit alone, its outputs given 30% of the
+period for the acquisition unit, leaves 247 ps (33 ps in the layout
+estimate). The two units together were not synthesized again.
 
 .. list-table::
    :header-rows: 1

@@ -336,8 +336,13 @@ yet and the finding stands in the README's known issues.
      - Low
      - Es/N0 is per data symbol with pilots excluded, and the phase search's
        share of the budget is stated.
-     - ``make crx-accuracy`` (outside CI; chapter "Receiver accuracy" says
-       what it has measured)
+     - ``make pycheck`` (``crx-phase-share``: the float model with the
+       phase search and with the ideal phase on one channel at 200 kHz,
+       penalty within 0.5 dB, share 0.21 dB against the plan's 0.16 dB) and
+       ``make test`` (``crx_top_ber``, the RTL's point at 14.5 dB); the full
+       curves in ``make crx-accuracy`` and ``make crx-accuracy-rtl``, outside
+       CI (chapter "Receiver accuracy", sections "Phase search share" and
+       "Fixed-point receiver")
    * - RX7
      - A frequency slope taken as the difference of the 7-bit index over 64
        words aliases at 6.25 MHz.
