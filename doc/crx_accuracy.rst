@@ -577,8 +577,7 @@ widen to 340 positions in one run. The FEC's low-confidence rules
 (interface specification, section "Low confidence") flag such a block twice
 over: 340 positions exceed ERASE_LIMIT, and a run of more than 131
 positions sets the column rule (92 to 128 columns held two or more erased
-positions).
-26 blocks were flagged with an exact payload. Two blocks held two
+positions). Of these blocks, 26 had an exact payload. Two blocks held two
 disagreements each, 680 erased positions, and were reported uncorrectable
 with a wrong payload. Each block held 51 to 80 wrong signs outside the
 erasures, which the FEC corrected in every block without erasures.
@@ -590,4 +589,8 @@ values. The phase search made no slip that the pilots confirmed in these
 runs, so the pilot rule was the only cause. The weak-pilot rule (chapter
 "Pilot unit", section "Tracking") now lets a weak pilot with the predicted
 signs agree when the valid pilots on both sides agree, which removed every
-one of these disagreements.
+one of these disagreements. A weak pilot next to another weak pilot of the
+same output still disagrees. With about 8e-4 weak pilots per pilot and
+output at 15 dB, as measured before the rule, such a pair is expected about
+once in 18 runs of 200 blocks, and would leave one or two blocks
+low-confidence.
