@@ -521,9 +521,11 @@ cycles and every output word and register read equalled the model.
        at -500 MHz
      - 26,928
    * - crx_system_long
-     - fails the end-to-end target: of 200 blocks at 15 dB on the reference
-       channel, 172 are clean and 198 carry an exact payload; every block
-       the log prints is low-confidence, from erasures
+     - failed the end-to-end target at that merge (172 of 200 blocks clean,
+       198 exact, all from disagreements at weak pilots); passes with the
+       weak-pilot rule of the pilot chapter, 200 of 200 blocks clean and
+       exact on seeds 1, 2 and 3 (chapter "Receiver accuracy", section "End
+       to end through the FEC")
      - 29,732 input words
 
 The BER figure is on a static channel without offset, not the reference
