@@ -295,8 +295,8 @@ SLIP_CONFIRM:
   is therefore never a slip, also with C = 1.
 
 The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
-15 dB about one pilot component in 2,400 falls below 1.5 L through noise
-alone, while its signs stay right, and the two erased regions (up to 340
+15 dB about one pilot component in 2,400 falls below 1.5 L through noise and
+phase error, while its signs stay right, and the two erased regions (up to 340
 positions) made the FEC block that held them low-confidence. The valid
 pilots on both sides guard the case in which the pilot lane holds data,
 after a sample slip, because a data symbol agrees by its signs alone in one
