@@ -506,10 +506,11 @@ weak-pilot rule it was run with the simulator on seeds 1 to 40 (441 weak
 pilots with the predicted signs, 80 of them next to a disturbed pilot) and
 with a random start state of the pilot unit and of the acquisition unit on
 one seed each. The same testbench fails on the tracker without the rule,
-with 254 errors on seed 1. The runs with Verilator (``--binary --timing
---assert``, two seeds) were made before the rule and not repeated. Their
-line coverage of the five RTL files over seeds 1 and 2 left one line
-unreached: the negation of -512, which the phase search never gives. The bound checkers
+with 254 errors on seed 1. Verilator (``--binary --timing --assert``)
+runs it on seeds 1 and 2 with the rule. Before the rule its line coverage
+of the five RTL files over the same seeds left one line unreached: the
+negation of -512, which the phase search never gives. Coverage was not
+measured again. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic

@@ -869,33 +869,59 @@ module tb_crx_pilot;
     end
   end
 
-  // Unit B against unit A, word by word
+  // Unit B against unit A, word by word. Sample B at the rising edge at which A records the
+  // same cycle, and compare at the falling edge after it, because both can release one word in
+  // one cycle and the order of the two rising-edge blocks is free.
+  logic        b_ev_seen;
+  logic [15:0] b_ev_tag_seen;
+  logic [15:0] b_ev_bits_seen;
+  logic [15:0] b_fb_bits_seen;
+  logic        b_pil_seen;
+  logic [15:0] b_pil_tag_seen;
+  logic [419:0] b_pil_x_seen;
+  logic [419:0] b_pil_y_seen;
+  logic [20:0] b_pil_erase_seen;
+  logic [4:0]  b_pil_lane_seen;
+
   always @(posedge clk) begin
-    if (rst_n && b_ev_valid) begin
+    b_ev_seen <= rst_n && b_ev_valid;
+    b_ev_tag_seen <= b_ev_tag;
+    b_ev_bits_seen <= {
+      b_ev_flags,
+      b_ev_lane_ok,
+      b_ev_lane_fail,
+      b_ev_sync_ok,
+      b_ev_singular,
+      b_ev_disagree,
+      b_ev_slip,
+      b_state,
+      6'd0
+    };
+    b_fb_bits_seen <= {b_fb_quad_x, b_fb_quad_y, b_fb_dd_x, b_fb_dd_y, b_fb_pilot_x, b_fb_pilot_y, 6'd0};
+    b_pil_seen <= rst_n && b_pil_valid;
+    b_pil_tag_seen <= b_pil_tag;
+    b_pil_x_seen <= b_pil_x;
+    b_pil_y_seen <= b_pil_y;
+    b_pil_erase_seen <= b_pil_erase;
+    b_pil_lane_seen <= b_pil_lane;
+  end
+
+  always @(negedge clk) begin
+    if (b_ev_seen) begin
       int w;
-      w = int'(b_ev_tag);
+      w = int'(b_ev_tag_seen);
       check(w == b_ev_count, "B releases words in order");
       b_ev_count++;
-      check(rec_ev[w] == {
-        b_ev_flags,
-        b_ev_lane_ok,
-        b_ev_lane_fail,
-        b_ev_sync_ok,
-        b_ev_singular,
-        b_ev_disagree,
-        b_ev_slip,
-        b_state,
-        6'd0
-      }, $sformatf("B events of word %0d equal A's", w));
-      check(rec_fb[w] == {b_fb_quad_x, b_fb_quad_y, b_fb_dd_x, b_fb_dd_y, b_fb_pilot_x, b_fb_pilot_y,
-                          6'd0}, $sformatf("B feedback of word %0d equals A's", w));
+      check(rec_ev[w] == b_ev_bits_seen, $sformatf("B events of word %0d equal A's", w));
+      check(rec_fb[w] == b_fb_bits_seen, $sformatf("B feedback of word %0d equals A's", w));
     end
-    if (rst_n && b_pil_valid) begin
+    if (b_pil_seen) begin
       int w;
-      w = int'(b_pil_tag);
+      w = int'(b_pil_tag_seen);
       b_released = w + 1;
-      check(rec_have[w] && rec_x[w] == b_pil_x && rec_y[w] == b_pil_y && rec_erase[w] == b_pil_erase
-            && rec_lane[w] == b_pil_lane, $sformatf("B word %0d equals A's", w));
+      check(rec_have[w] && rec_x[w] == b_pil_x_seen && rec_y[w] == b_pil_y_seen &&
+            rec_erase[w] == b_pil_erase_seen && rec_lane[w] == b_pil_lane_seen,
+            $sformatf("B word %0d equals A's", w));
     end
   end
 
