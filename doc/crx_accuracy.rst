@@ -549,15 +549,19 @@ receiver is unlocked are counted too.
    * - Figure
      - Before the weak-pilot rule, seed 1
      - With it, seed 1
-     - With it, seeds 2 and 3
+     - With it, seeds 2 to 5
    * - Clean blocks
      - 172
      - 200
-     - 200 and 200
+     - 200 each
    * - Blocks with an exact payload
      - 198
      - 200
-     - 200 and 200
+     - 200 each
+   * - Weak pilots in locked words
+     - 35
+     - 32
+     - not counted
    * - Disagreements at a weak pilot
      - 35
      - 0
@@ -589,7 +593,9 @@ values. The phase search made no slip that the pilots confirmed in these
 runs, so the pilot rule was the only cause. The weak-pilot rule (chapter
 "Pilot unit", section "Tracking") now lets a weak pilot with the predicted
 signs agree when the valid pilots on both sides agree, which removed every
-one of these disagreements. A weak pilot next to another weak pilot of the
+one of these disagreements. Seeds 2 to 5 were run by hand with
+``tools/sim.sh crx_system_long SEED``, before the report counted weak
+pilots. A weak pilot next to another weak pilot of the
 same output still disagrees. With about 8e-4 weak pilots per pilot and
 output at 15 dB, as measured before the rule, such a pair is expected about
 once in 18 runs of 200 blocks, and would leave one or two blocks

@@ -386,6 +386,7 @@ module tb_crx_system;
     int unlocked[int];
     int col_count[int][int];
     string causes[int];
+    int n_weak;
     int n_dis_weak;
     int n_dis_rot;
     int n_slip;
@@ -452,6 +453,9 @@ module tb_crx_system;
       string text;
       int k;
       if (!ev_locked[w]) continue;
+      if ((pilot_min_x.exists(w + 1) && pilot_min_x[w+1] < WEAK_LEVEL) ||
+          (pilot_min_y.exists(w + 1) && pilot_min_y[w+1] < WEAK_LEVEL))
+        n_weak++;
       text = "";
       if (ev_dis[w]) begin
         bit is_weak;
@@ -499,8 +503,8 @@ module tb_crx_system;
                status[0] ? "clean" : (status[4] ? "low-confidence" : (status[1] ? "uncorrectable" : "not clean")),
                status, erased[k], longest[k], columns[k], errors_hard[k], errors_sure[k], unlocked[k], causes[k]);
     end
-    $display("system: %0d blocks out, %0d of them not clean or not exact; over the locked words %0d disagreements at a weak pilot, %0d at a turned pilot, %0d confirmed slips, %0d flagged words",
-             blocks, n_fail, n_dis_weak, n_dis_rot, n_slip, n_bad);
+    $display("system: %0d blocks out, %0d of them not clean or not exact; over the locked words %0d weak pilots, %0d disagreements at a weak pilot, %0d at a turned pilot, %0d confirmed slips, %0d flagged words",
+             blocks, n_fail, n_weak, n_dis_weak, n_dis_rot, n_slip, n_bad);
   endfunction
 
   // Drive the source and the receiver input at the falling edge
