@@ -524,7 +524,7 @@ cycles and every output word and register read equalled the model.
      - failed the end-to-end target at that merge (172 of 200 blocks clean,
        198 exact, all from disagreements at weak pilots); passes with the
        weak-pilot rule of the pilot chapter, 200 of 200 blocks clean and
-       exact on seeds 1, 2 and 3 (chapter "Receiver accuracy", section "End
+       exact on seeds 1 to 5 (chapter "Receiver accuracy", section "End
        to end through the FEC")
      - 29,732 input words
 
