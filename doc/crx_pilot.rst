@@ -88,12 +88,12 @@ word releases exactly one word, in order.
 
 Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
-to the acquisition state closes within one cycle. Synthesis of the pilot
-unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, left 171 ps of slack on it before the weak-pilot rule of section
-Tracking. With the rule, the pilot unit alone, its outputs given 30% of the
-period for the acquisition unit, leaves 247 ps (33 ps in the layout
-estimate). The two units together were not synthesized again.
+to the acquisition state closes within one cycle. The pilot unit and the
+acquisition unit, synthesized together alone at 2.5 ns at the slow corner
+(``tools/synth_top.sh`` with a wrapper of the two that is not kept), leave
+289 ps of slack before layout and 29 ps in the layout estimate, on a path
+into the acquisition counter. The same run on the units without the
+weak-pilot rule of section Tracking gave 233 ps and 32 ps.
 
 .. list-table::
    :header-rows: 1
