@@ -61,8 +61,8 @@ module imt_crx_pilot_track (
   wire same_3 = ok_3 && q_3 == q_1;
 
   // Take a weak pilot with the predicted signs when valid pilots on both sides agree
-  wire held_cur = dec_cur == PIL_DEC_GOOD[1:0];
-  wire weak_ok_1 = held_cur && ok_2 && q_2 == 2'd0;
+  wire agreed_cur = dec_cur == PIL_DEC_GOOD[1:0];
+  wire weak_ok_1 = agreed_cur && ok_2 && q_2 == 2'd0;
   wire agree = q_1 == 2'd0 && (ok_1 || weak_ok_1);
   wire slip = ok_1 && !agree && (confirm_eff == 2'd1 || (same_2 && (confirm_eff == 2'd2 || same_3)));
 
