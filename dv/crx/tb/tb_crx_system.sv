@@ -250,9 +250,7 @@ module tb_crx_system;
       if (rx_out_sob) received_word = 0;
       if (received_word < BLOCK_WORDS) received[received_word] = rx_out_data;
       received_word++;
-      if (rx_out_eob) begin
-        check_block(rx_out_status);
-      end
+      if (rx_out_eob) check_block(rx_out_status);
     end
   end
 
@@ -310,8 +308,7 @@ module tb_crx_system;
   bit                 ev_bad[int];
   bit [1:0]           ev_rot_x[int];
   bit [1:0]           ev_rot_y[int];
-  int                 lane_x_now;
-  int                 lane_y_now;
+  bit                 word_outlier[int];
 
   function automatic int component_min(bit [419:0] word, int lane);
     int i;
@@ -323,10 +320,11 @@ module tb_crx_system;
     return i < q ? i : q;
   endfunction
 
-  // Keep the smaller pilot component of each raw output by word tag
+  // Keep the smaller pilot component of each raw output and the outlier flags by word tag
   function automatic void note_pilots(int tag, bit [419:0] x, bit [419:0] y);
     pilot_min_x[tag] = component_min(x, u_crx.pil_lane_x);
     pilot_min_y[tag] = component_min(y, u_crx.pil_lane_y);
+    word_outlier[tag] = u_crx.bps_outlier_x || u_crx.bps_outlier_y;
   endfunction
 
   function automatic void note_events();
@@ -335,7 +333,7 @@ module tb_crx_system;
     ev_locked[w] = u_crx.acq_state == 2'd3;
     ev_dis[w] = u_crx.pil_ev_disagree;
     ev_slip[w] = u_crx.pil_ev_slip;
-    ev_bad[w] = u_crx.pil_ev_flags != 0 || u_crx.bps_outlier_x || u_crx.bps_outlier_y;
+    ev_bad[w] = u_crx.pil_ev_flags != 0 || (word_outlier.exists(w) && word_outlier[w]);
     ev_rot_x[w] = u_crx.pil_rot_x;
     ev_rot_y[w] = u_crx.pil_rot_y;
   endfunction
