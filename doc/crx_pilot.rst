@@ -88,9 +88,12 @@ word releases exactly one word, in order.
 
 Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
-to the acquisition state closes within one cycle. Synthesis of the pilot
-unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, leaves 171 ps of slack on it.
+to the acquisition state closes within one cycle. The pilot unit and the
+acquisition unit, synthesized together alone at 2.5 ns at the slow corner
+(``tools/synth_top.sh`` with a wrapper of the two that is not kept), leave
+289 ps of slack before layout and 29 ps in the layout estimate, on a path
+into the acquisition counter. The same run on the units without the
+weak-pilot rule of section Tracking gave 233 ps and 32 ps.
 
 .. list-table::
    :header-rows: 1
@@ -122,8 +125,10 @@ still lies between the inner and the outer level, so that a data symbol
 with an inner component is mostly rejected. A pilot bit pair (b_I, b_Q) has the corner index of
 the signs it sends (0 gives +3L). The rotation of a received pilot against
 a predicted one is n = (c_received - c_predicted) mod 4, so that the
-received pilot is the predicted one times i^n. An invalid pilot has no
-rotation and never equals any predicted pilot.
+received pilot is the predicted one times i^n. Every pilot has a corner and
+a rotation, valid or not. A pilot that is not valid is called weak. The PRBS
+checkers never take a weak pilot as correct, and section Tracking says when
+a weak pilot agrees with the tracked quadrant.
 
 Quadrant correction q (0..3) turns a symbol by ``exp(-i pi q/2)``:
 
@@ -242,7 +247,7 @@ predicts
 A pilot is correct for a checker if it is valid, the checker has already
 taken four pilots, and both bits equal the prediction. The checker then
 shifts both bits of the turned-back corner in (R becomes R[4:0], b_I, b_Q),
-whether correct or not, and an invalid pilot shifts in the bits of its
+whether correct or not, and a weak pilot shifts in the bits of its
 turned-back signs in the same way. A correct
 pilot adds one to the checker's run count, any other pilot sets it to 0.
 The pilot count saturates at 4.
@@ -277,14 +282,26 @@ agreeing. From the next release on, S is LOCKED and the tracker runs.
 
 At a LOCKED release w the decision pilot is pilot w+1. For each output, let
 T be its quadrant at pilot w and q1, q2, q3 the rotations of pilots w+1,
-w+2, w+3 against their predictions, minus T, mod 4 (an invalid pilot has no
-q and equals nothing). With C the local SLIP_CONFIRM:
+w+2, w+3 against their predictions, minus T, mod 4. With C the local
+SLIP_CONFIRM:
 
-* q1 = 0: the pilot agrees, and T stays.
-* q1 nonzero and equal to q2 if C >= 2, and to q3 if C = 3: a slip is
-  confirmed at pilot w+1, and T becomes T + q1 from pilot w+1 on.
-* otherwise: a disagreement at pilot w+1, and T stays. An invalid pilot
-  w+1 is therefore always a disagreement, also with C = 1.
+* q1 = 0 and pilot w+1 valid: the pilot agrees, and T stays.
+* q1 = 0, pilot w+1 weak, the decision at pilot w an agreement, and pilot
+  w+2 valid with q2 = 0: the pilot agrees, and T stays.
+* q1 nonzero, pilot w+1 valid, and q1 equal to q2 with pilot w+2 valid if
+  C >= 2, and to q3 with pilot w+3 valid if C = 3: a slip is confirmed at
+  pilot w+1, and T becomes T + q1 from pilot w+1 on.
+* otherwise: a disagreement at pilot w+1, and T stays. A weak pilot w+1
+  is therefore never a slip, also with C = 1.
+
+The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
+15 dB about one pilot component in 2,400 falls below 1.5 L through noise and
+phase error, while its signs stay right, and the two erased regions (up to 340
+positions) made the FEC block that held them low-confidence. The valid
+pilots on both sides guard the case in which the pilot lane holds data,
+after a sample slip, because a data symbol agrees by its signs alone in one
+case of four. The decision at pilot w is an agreement only if pilot w was
+valid, since a weak pilot w would have needed pilot w+1 valid.
 
 Pilots w+2 and w+3 are then judged again at their own releases against the
 new T, so the pilots that confirmed a slip agree. The release gives
@@ -348,18 +365,21 @@ p, whose pilot is aligned pilot k = w + wrap_p.
        ``CRX_WFLAG_SAT`` nor either outlier flag set (an outlier of one
        output clears the bit of both)
 
-For k = w+1 the decision at pilot w+2 is not yet made, and region w+2
-counts as erased if pilot w+2 is invalid or its rotation against T at pilot
-w+1 is not 0, or if the decision at pilot w+1 is a disagreement. Every
-outcome of the pending decision then erases the region, so the rule is
-exact.
+For k = w+1 the decision at pilot w+2 is not yet made. Region w+2 counts
+as erased if the decision at pilot w+1 is a disagreement, or if pilot w+2
+would not agree by the rules of section Tracking, with T taken after the
+decision at pilot w+1. Pilot w+2 agrees when its rotation against that T is
+0 and either it is valid, or the decision at pilot w+1 is an agreement and
+pilot w+3 is valid with rotation 0 against that T. These pilots are all in
+the delay line, and every other outcome of the pending decision erases the
+region, so the rule is exact.
 
 Events and status
 -----------------
 
 ``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
-the state that produces it, and every event bit and ``pil_fb_dd_*`` are 0
-while ``pil_ev_valid`` is low. The status outputs hold:
+the state that produces it. Every event bit, ``pil_fb_quad_*``,
+``pil_fb_pilot_*`` and ``pil_fb_dd_*`` are 0 while ``pil_ev_valid`` is low. The status outputs hold:
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +436,10 @@ quadrant per raw symbol. All expected values come from that stimulus:
   symbol turned by the channel quadrant minus the tracked quadrant of the
   pilot before its region, and so an unerased one to the sent symbol.
 * Every erase bit equals the region rule applied to the injected slips and
-  disturbed pilots, and flagged words are erased whole.
+  disturbed pilots, and flagged words are erased whole. A weak pilot with
+  the predicted signs is expected to agree when no pilot next to it is
+  disturbed, and to disagree otherwise. The scenarios never disturb the
+  other output next to a weak pilot, where this rule would not be exact.
 * One slip event per injected step at the pilot the step first reaches, one
   disagreement per disturbed pilot, and no other event.
 * The feedback lane, quadrant, pilot bits and DD bit of each output.
@@ -438,8 +461,9 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - steps
      - Quarter, half and three-quarter turns at each of the 21 symbol
        positions on X, Y or both, pilots turned by a quarter and pilots off
-       the corners, an outlier, a saturated word, then a restart and a new
-       lock
+       the corners, weak pilots with the predicted signs alone, on both
+       outputs at once and next to a turned pilot, an outlier, a saturated
+       word, then a restart and a new lock
    * - swap_skew1_wrap
      - Swapped outputs, Y one symbol late with the pilot in lane 20, so the
        delayed pilot wraps into the next word, SLIP_CONFIRM 3, and a slip
@@ -477,12 +501,16 @@ quadrant per raw symbol. All expected values come from that stimulus:
        every 10 to 13 words: a step on X or on both outputs, a disturbed
        pilot, a saturated word or an outlier
 
-The test passes with more than 150,000 checks and no error. It was run with
-the simulator on seeds 1 to 40, with a random start state of each unit on
-two seeds, and with Verilator (``--binary --timing --assert``) on two
-seeds. Verilator's line coverage of the five RTL files over seeds 1 and 2 leaves
-one line unreached: the negation of -512, which the phase search never
-gives. The bound checkers
+The test passes with more than 150,000 checks and no error. With the
+weak-pilot rule it was run with the simulator on seeds 1 to 40 (441 weak
+pilots with the predicted signs, 80 of them next to a disturbed pilot) and
+with a random start state of the pilot unit and of the acquisition unit on
+one seed each. The same testbench fails on the tracker without the rule,
+with 254 errors on seed 1. Verilator (``--binary --timing --assert``)
+runs it on seeds 1 and 2 with the rule. Before the rule its line coverage
+of the five RTL files over the same seeds left one line unreached: the
+negation of -512, which the phase search never gives. Coverage was not
+measured again. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic
