@@ -121,3 +121,76 @@ bind imt_crx_in imt_crx_in_checker u_in_checker (
   .in_sat_count   (in_sat_count),
   .in_grad_samples(in_grad_samples)
 );
+
+// ---------------------------------------------------------------------------
+// Formal properties in simulation (crx_in proof)
+
+module imt_crx_in_formal_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         crx_in_valid,
+    input logic [671:0] crx_in_x,
+    input logic [671:0] crx_in_y,
+    input logic         in_valid,
+    input logic [ 15:0] in_tag,
+    input logic [799:0] in_x_ext,
+    input logic [799:0] in_y_ext,
+    input logic [ 15:0] in_count_q
+);
+
+  `include "imt_crx_params.vh"
+
+  localparam int HIST_W = CRX_HIST * CRX_SAMPLE_W;
+  localparam logic [CRX_ADC_W-1:0] ADC_MIN = 8'h80;
+  localparam logic [CRX_ADC_W-1:0] ADC_NEG_MAX = 8'h81;
+
+  logic [CRX_WORD_W-1:0] clip_x;
+  logic [CRX_WORD_W-1:0] clip_y;
+  logic [CRX_WORD_W-1:0] word_x[3];
+  logic [CRX_WORD_W-1:0] word_y[3];
+
+  // Clip every component of the offered word
+  always_comb begin
+    for (int c = 0; c < 2 * CRX_SAMPLES; c++) begin
+      clip_x[c*CRX_ADC_W+:CRX_ADC_W] = crx_in_x[c*CRX_ADC_W+:CRX_ADC_W] == ADC_MIN ?
+          ADC_NEG_MAX : crx_in_x[c*CRX_ADC_W+:CRX_ADC_W];
+      clip_y[c*CRX_ADC_W+:CRX_ADC_W] = crx_in_y[c*CRX_ADC_W+:CRX_ADC_W] == ADC_MIN ?
+          ADC_NEG_MAX : crx_in_y[c*CRX_ADC_W+:CRX_ADC_W];
+    end
+  end
+
+  // Delay the clipped words with the unit's three stages
+  always_ff @(posedge clk) begin
+    word_x[0] <= clip_x;
+    word_y[0] <= clip_y;
+    for (int s = 1; s < 3; s++) begin
+      word_x[s] <= word_x[s-1];
+      word_y[s] <= word_y[s-1];
+    end
+  end
+
+  // Every word leaves with its own clipped samples, all of them
+  a_in_formal_word :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      in_valid |-> in_x_ext[CRX_EXT_W-1:HIST_W] == word_x[2]
+      && in_y_ext[CRX_EXT_W-1:HIST_W] == word_y[2]);
+
+  // The next tag follows the one on the output
+  a_in_formal_next_tag :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      in_valid |-> in_count_q == in_tag + 1'b1);
+
+endmodule
+
+bind imt_crx_in imt_crx_in_formal_checker u_in_formal_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .crx_in_valid(crx_in_valid),
+    .crx_in_x    (crx_in_x),
+    .crx_in_y    (crx_in_y),
+    .in_valid    (in_valid),
+    .in_tag      (in_tag),
+    .in_x_ext    (in_x_ext),
+    .in_y_ext    (in_y_ext),
+    .in_count_q  (in_count_q)
+);
