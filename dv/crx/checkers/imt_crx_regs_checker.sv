@@ -236,3 +236,181 @@ bind imt_crx_regs imt_crx_regs_checker #(
     .cfg_slope_gain(cfg_slope_gain),
     .cfg_u_log2(cfg_u_log2)
 );
+
+// ---------------------------------------------------------------------------
+// Formal properties in simulation (crx_regs proof)
+
+module imt_crx_regs_formal_checker #(
+    parameter int SET_W = 182
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             dp_rst_n,
+    input logic             psel,
+    input logic             penable,
+    input logic             pwrite,
+    input logic [     11:0] paddr,
+    input logic [     31:0] pwdata,
+    input logic             pready,
+    input logic             pslverr,
+    input logic             in_valid,
+    input logic [     15:0] in_tag,
+    input logic [      1:0] in_flags,
+    input logic             acq_ev_lock_gain,
+    input logic             acq_ev_lock_loss,
+    input logic             pil_ev_valid,
+    input logic             pil_ev_slip,
+    input logic             cfg_freeze,
+    input logic             cfg_restart,
+    input logic             cfg_tap_load,
+    input logic [SET_W-1:0] set_pend_q,
+    input logic [      1:0] cmd_pend_q,
+    input logic             pend_freeze,
+    input logic             dp_started_q,
+    input logic [      5:0] tap_index_q,
+    input logic [      4:0] irq_status_q,
+    input logic [      4:0] irq_mask_q,
+    input logic [    223:0] snap_value,
+    input logic [    223:0] count_value
+);
+
+  `include "imt_crx_params.vh"
+  `include "imt_crx_regmap.vh"
+
+  // Decode the map from the address table
+  wire [9:0] word = paddr[11:2];
+  wire is_cmd = word == CRX_REG_CMD[11:2];
+  wire is_count = word >= CRX_REG_CNT_BASE[11:2] && word < CRX_REG_CNT_BASE[11:2] + CRX_COUNTERS;
+  wire is_stage = word >= CRX_REG_TAP_STAGE_BASE[11:2]
+      && word < CRX_REG_TAP_STAGE_BASE[11:2] + CRX_TAP_COUNT;
+  wire read_only = word == CRX_REG_ID[11:2] || word == CRX_REG_TAP_DATA[11:2]
+      || word == CRX_REG_STATUS[11:2] || word == CRX_REG_PILOT_STATUS[11:2]
+      || word == CRX_REG_FREQ[11:2] || word == CRX_REG_NOISE[11:2] || is_count;
+  wire writable = (word >= CRX_REG_CTRL[11:2] && word <= CRX_REG_TAP_INDEX[11:2])
+      || (word >= CRX_REG_IRQ_STATUS[11:2] && word <= CRX_REG_CNT_CTRL[11:2]) || is_stage;
+  wire is_setting = word == CRX_REG_CTRL[11:2]
+      || (word >= CRX_REG_INPUT[11:2] && word <= CRX_REG_DEMAP[11:2]);
+  wire refused = !(read_only || writable) || (pwrite && read_only)
+      || (pwrite && word == CRX_REG_TAP_INDEX[11:2] && pwdata[5:0] > CRX_TAP_COUNT - 1)
+      || (pwrite && is_cmd && pwdata[CRX_CMD_TAP_LOAD] && !cfg_freeze);
+  wire access = rst_n && psel && penable;
+  wire accepted_write = access && pwrite && !refused;
+  wire word_commit = dp_started_q && in_valid && in_tag[5:0] == 6'd63;
+  wire snapshot = accepted_write && word == CRX_REG_CNT_CTRL[11:2] && pwdata[0];
+  wire irq_clear = accepted_write && word == CRX_REG_IRQ_STATUS[11:2];
+  wire [CRX_CMD_BITS-1:0] cmd_write = {CRX_CMD_BITS{accepted_write && is_cmd}} & pwdata[1:0];
+  wire [4:0] irq_events = {
+    in_valid && in_flags[CRX_WFLAG_LOS],
+    in_valid && in_flags[CRX_WFLAG_SAT],
+    pil_ev_valid && pil_ev_slip,
+    acq_ev_lock_loss,
+    acq_ev_lock_gain
+  };
+  // The testbench deposits counts near the top, so the snapshot is compared with the unit's
+  // own count of the cycle, which the proof ties to the increment table
+  logic past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
+  // Every attempt that looks back samples rst_n in its first cycle, because the synchronized
+  // reset rises right after the edge that ends its last cycle, where disable iff no longer holds
+
+  // An error exactly for an unmapped address and the refused writes
+  a_regs_formal_error :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      access |-> pslverr == refused);
+
+  // A refused access changes no register
+  a_regs_formal_refused :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      access && refused |=> $stable(set_pend_q) && $stable(irq_mask_q) && $stable(tap_index_q)
+      && $stable(snap_value) && (irq_status_q & $past(irq_status_q)) == $past(irq_status_q));
+
+  // The pending settings change only by an accepted write to them
+  a_regs_formal_pending :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      rst_n && !(accepted_write && is_setting) |=> $stable(set_pend_q));
+
+  // A command is pending from its write until a word commit, which commits it once
+  a_regs_formal_cmd_pending :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      rst_n |=> cmd_pend_q == (($past(word_commit) ? 2'b00 : $past(cmd_pend_q)) | $past(cmd_write)));
+
+  a_regs_formal_cmd_commit :
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      dp_rst_n && word_commit |=> cfg_restart == $past(cmd_pend_q[CRX_CMD_RESTART])
+      && cfg_tap_load == ($past(cmd_pend_q[CRX_CMD_TAP_LOAD]) && $past(pend_freeze)));
+
+  a_regs_formal_load_frozen :
+  assert property (@(posedge clk) disable iff (dp_rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      cfg_tap_load |-> cfg_freeze);
+
+  // The snapshot takes every counter of the same cycle, and only on a snapshot write
+  a_regs_formal_snapshot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      past_valid && snapshot |=> snap_value == $past(count_value));
+
+  a_regs_formal_snapshot_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      rst_n && !snapshot |=> $stable(snap_value));
+
+  // An event wins over a clear of its own bit, and nothing else changes a bit
+  a_regs_formal_irq :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      rst_n |=> irq_status_q == (($past(irq_status_q) & ~($past(pwdata[4:0]) & {5{$past(irq_clear)}}))
+      | $past(irq_events)));
+
+endmodule
+
+bind imt_crx_regs imt_crx_regs_formal_checker #(
+    .SET_W(SET_W)
+) u_regs_formal_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .dp_rst_n        (dp_rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .in_valid        (in_valid),
+    .in_tag          (in_tag),
+    .in_flags        (in_flags),
+    .acq_ev_lock_gain(acq_ev_lock_gain),
+    .acq_ev_lock_loss(acq_ev_lock_loss),
+    .pil_ev_valid    (pil_ev_valid),
+    .pil_ev_slip     (pil_ev_slip),
+    .cfg_freeze      (cfg_freeze),
+    .cfg_restart     (cfg_restart),
+    .cfg_tap_load    (cfg_tap_load),
+    .set_pend_q      (set_pend_q),
+    .cmd_pend_q      (cmd_pend_q),
+    .pend_freeze     (pend_freeze),
+    .dp_started_q    (dp_started_q),
+    .tap_index_q     (tap_index_q),
+    .irq_status_q    (irq_status_q),
+    .irq_mask_q      (irq_mask_q),
+    .snap_value      ({
+      g_count[6].snap_q,
+      g_count[5].snap_q,
+      g_count[4].snap_q,
+      g_count[3].snap_q,
+      g_count[2].snap_q,
+      g_count[1].snap_q,
+      g_count[0].snap_q
+    }),
+    .count_value     ({
+      g_count[6].total,
+      g_count[5].total,
+      g_count[4].total,
+      g_count[3].total,
+      g_count[2].total,
+      g_count[1].total,
+      g_count[0].total
+    })
+);
