@@ -256,3 +256,85 @@ bind imt_crx_pilot_track imt_crx_pilot_track_checker u_crx_pilot_track_checker (
     .quad_cur  (quad_cur),
     .quad_next (quad_next)
 );
+
+// ---------------------------------------------------------------------------
+// Formal properties in simulation (crx_pilot_line proof)
+
+module imt_crx_pilot_line_formal_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bps_valid,
+    input logic [15:0] bps_tag,
+    input logic [ 1:0] bps_flags,
+    input logic        pil_ev_valid,
+    input logic [15:0] pil_ev_tag,
+    input logic [ 1:0] pil_ev_flags,
+    input logic        pil_valid,
+    input logic [15:0] pil_tag
+);
+
+  `include "imt_crx_params.vh"
+
+  localparam int DELAY = CRX_PILOT_DELAY;
+
+  // Keep the tags and flags of the last four arrivals and count the first ones
+  logic [15:0] seen_tag  [DELAY];
+  logic [ 1:0] seen_flags[DELAY];
+  logic [ 2:0] seen_count;
+  logic        release_due;
+  logic [15:0] release_tag;
+  logic [ 1:0] release_flags;
+  logic        out_due;
+  logic [15:0] out_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_count  <= '0;
+      release_due <= 1'b0;
+      out_due     <= 1'b0;
+    end else begin
+      release_due <= bps_valid && seen_count == DELAY;
+      out_due     <= release_due;
+      if (bps_valid && seen_count != DELAY) seen_count <= seen_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bps_valid) begin
+      seen_tag[0]   <= bps_tag;
+      seen_flags[0] <= bps_flags;
+      for (int d = 1; d < DELAY; d++) begin
+        seen_tag[d]   <= seen_tag[d-1];
+        seen_flags[d] <= seen_flags[d-1];
+      end
+      release_tag   <= seen_tag[DELAY-1];
+      release_flags <= seen_flags[DELAY-1];
+    end
+    if (release_due) out_tag <= release_tag;
+  end
+
+  // Word w is released once, with its tag and flags, when word w + 4 arrives
+  a_pilot_formal_release :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      pil_ev_valid == release_due
+      && (!release_due || (pil_ev_tag == release_tag && pil_ev_flags == release_flags)));
+
+  // It leaves the unit one cycle later
+  a_pilot_formal_output :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      pil_valid == out_due && (!out_due || pil_tag == out_tag));
+
+endmodule
+
+bind imt_crx_pilot imt_crx_pilot_line_formal_checker u_crx_pilot_line_formal_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .bps_valid   (bps_valid),
+    .bps_tag     (bps_tag),
+    .bps_flags   (bps_flags),
+    .pil_ev_valid(pil_ev_valid),
+    .pil_ev_tag  (pil_ev_tag),
+    .pil_ev_flags(pil_ev_flags),
+    .pil_valid   (pil_valid),
+    .pil_tag     (pil_tag)
+);
