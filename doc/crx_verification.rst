@@ -271,6 +271,12 @@ LATENCY was checked against the design: crx_top_clean fails with LATENCY 32
 (a_out_only_when_released). The checkers of all ten units are bound
 in the same build.
 
+The checkers of the input unit, the acquisition unit, the pilot unit and
+the register unit end with a block that states the properties of the
+receiver's formal proofs as concurrent assertions, so every test that binds
+them checks them too. ``make formal`` proves them on the units alone, as
+the document "Formal proofs", section "Receiver", describes.
+
 Constrained-random runs
 -----------------------
 
