@@ -12,5 +12,6 @@ prep -flatten -top crx_acq_props
 [files]
 ../../rtl/include/imt_crx_params.vh
 ../../rtl/include/imt_crx_pilot.vh
+../../rtl/include/imt_crx_demap.vh
 ../../rtl/imt_crx_acq.v
 crx_acq_props.sv

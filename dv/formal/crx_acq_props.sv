@@ -33,6 +33,7 @@ module crx_acq_props (
 
   wire [1:0] acq_state;
   wire       acq_locked;
+  wire       acq_out_locked;
   wire       acq_restart;
   wire       acq_reinit_all;
   wire       acq_reinit_y;
@@ -60,6 +61,7 @@ module crx_acq_props (
       .pil_ev_slip     (pil_ev_slip),
       .acq_state       (acq_state),
       .acq_locked      (acq_locked),
+      .acq_out_locked  (acq_out_locked),
       .acq_restart     (acq_restart),
       .acq_reinit_all  (acq_reinit_all),
       .acq_reinit_y    (acq_reinit_y),
