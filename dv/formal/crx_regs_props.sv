@@ -307,6 +307,9 @@ module crx_regs_props (
   reg     [        TAP_BUS_W-1:0] past_tap_pend;
   reg                                 past_started;
   reg                                 past_dp_ok;
+  reg                                 past_write_ctrl;
+  reg                                 past_write_acq_words;
+  reg                                 past_write_demap;
 
   // Count every event from the chapter's increment table
   wire    [    CRX_COUNTERS*7-1:0] increment = {
@@ -385,6 +388,9 @@ module crx_regs_props (
     past_tap_pend      <= u_regs.tap_pend;
     past_started       <= started;
     past_dp_ok         <= dp_rst_n && started;
+    past_write_ctrl    <= accepted_write && word == CRX_REG_CTRL[11:2];
+    past_write_acq_words <= accepted_write && word == CRX_REG_ACQ_WORDS[11:2];
+    past_write_demap   <= accepted_write && word == CRX_REG_DEMAP[11:2];
   end
 
   integer k;
@@ -412,8 +418,19 @@ module crx_regs_props (
         assert (snap_now == past_snap);
       end
 
-      // the pending settings change only by an accepted write to them
+      // the pending settings change only by an accepted write to them, which they take
       if (!past_setting_write) assert (pend_all == past_pend);
+      if (past_write_ctrl) begin
+        assert (u_regs.set_pend_q[142:141] == past_wdata[1:0]);
+      end
+      if (past_write_acq_words) begin
+        assert (u_regs.set_pend_q[108:93] == past_wdata[CRX_ACQW_CMA_LO+:16]);
+        assert (u_regs.set_pend_q[124:109] == past_wdata[CRX_ACQW_SYNC_LO+:16]);
+      end
+      if (past_write_demap) begin
+        assert (u_regs.set_pend_q[177:170] == past_wdata[CRX_DEMAP_GAIN_LO+:8]);
+        assert (u_regs.set_pend_q[181:178] == past_wdata[CRX_DEMAP_PRIOR_LO+:4]);
+      end
 
       // a command is pending from its write until a word commit
       assert (u_regs.cmd_pend_q == ((past_word_commit ? 2'b00 : past_cmd_pend) | past_cmd_wr));

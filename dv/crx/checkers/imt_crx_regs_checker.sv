@@ -334,6 +334,19 @@ module imt_crx_regs_formal_checker #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
       rst_n && !(accepted_write && is_setting) |=> $stable(set_pend_q));
 
+  // An accepted write lands in the pending copy at the end of its access cycle
+  a_regs_formal_write_ctrl :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      accepted_write && word == CRX_REG_CTRL[11:2] |=> set_pend_q[142:141] == $past(pwdata[1:0]));
+
+  a_regs_formal_write_acq_words :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      accepted_write && word == CRX_REG_ACQ_WORDS[11:2] |=> set_pend_q[124:93] == $past(pwdata));
+
+  a_regs_formal_write_demap :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+      accepted_write && word == CRX_REG_DEMAP[11:2] |=> set_pend_q[181:170] == $past(pwdata[11:0]));
+
   // A command is pending from its write until a word commit, which commits it once
   a_regs_formal_cmd_pending :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
