@@ -273,6 +273,12 @@ state itself, seven cycles early, in a copy of the top, crx_top_sample_slip
 seed 1 fails a_unlocked_erased three times at its lock loss. The checkers of all ten units are bound
 in the same build.
 
+The checkers of the input unit, the acquisition unit, the pilot unit and
+the register unit end with a block that states the properties of the
+receiver's formal proofs as concurrent assertions, so every test that binds
+them checks them too. ``make formal`` proves them on the units alone, as
+the document "Formal proofs", section "Receiver", describes.
+
 Constrained-random runs
 -----------------------
 
