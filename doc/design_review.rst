@@ -263,8 +263,11 @@ again in the same way, because its specification differs from the plan in
 the register commits at 64-word boundaries, the frequency loop steering by
 the phase slope alone in lock with a faster detector gain before it, pilot
 corners accepted from 1.5 L, CMA_WORDS 8192, and loss-of-signal words left
-out of the CMA count (RX9 to RX16). Each finding holds for the plan or the
-specification as it stood. Where the fix column says so, the fix is not made
+out of the CMA count (RX9 to RX16). Four later changes were reviewed the
+same way: the register reset that reaches the settings only through a
+commit, ``crx_lock`` delayed to the output words, weak pilots that agree
+between valid ones, and the deeper frequency detector (RX17 to RX19). Each
+finding holds for the plan or the specification as it stood. Where the fix column says so, the fix is not made
 yet and the finding stands in the README's known issues.
 
 .. list-table::
@@ -523,3 +526,58 @@ yet and the finding stands in the README's known issues.
        and IRQ_MASK combined bit by bit with AND.
      - ``crx_regs`` (its checker asserts that irq is the OR of IRQ_STATUS
        and IRQ_MASK bit by bit)
+   * - RX17
+     - A weak pilot never confirms a slip, so a step whose confirming pilots
+       include a weak one is taken as a run of disagreements. Pilot lane 5,
+       a quarter turn on output X from pilot 400 on, pilot 402 at the inner
+       level with the turned signs, SLIP_CONFIRM 3 and LOSS_LIMIT 4: pilots
+       400, 401 and 402 disagree and the slip is confirmed at 403, four
+       event words in the loss window, so lock is lost and the receiver
+       acquires again from CMA. With the reset values (SLIP_CONFIRM 2) and
+       pilot 401 weak, one step gives three event words and erases three
+       regions (480 lanes), and one turned pilot at 430 then drops lock,
+       which the same run without the weak pilot keeps. A weak pilot just
+       before the step erases two regions. Each case exceeds the target of
+       at most 180 erased lanes per slip, and no symbol in a wrong quadrant
+       leaves unerased. With about 8e-4 weak pilots per pilot and output at
+       15 dB (chapter "Receiver accuracy"), a step on both outputs meets a
+       weak step or confirming pilot about once in 300 at SLIP_CONFIRM 2.
+     - Medium
+     - Not fixed yet. A weak pilot with the slip's rotation could confirm
+       it when the pilot after it is valid with the same rotation, as a weak
+       pilot agrees between valid ones.
+     - Pilot unit testbench with directed steps and weak pilots at offsets
+       -1 to 2 from the step pilot, at SLIP_CONFIRM 1 to 3 and LOSS_LIMIT
+       4 (slips, disagreements, erased symbols and lock losses counted),
+       run on the pilot unit with and without the weak-pilot rule. Not in
+       the suite yet
+   * - RX18
+     - At SLIP_CONFIRM 1 a weak pilot right after a confirmed slip is a
+       disagreement, because the weak-pilot rule asks for an agreement at
+       the pilot before it. Pilot 400 valid and turned by a quarter (the slip
+       is confirmed there), pilot 401 weak with the predicted signs of the
+       new quadrant, pilot 402 valid and agreeing: regions 401 and 402 are
+       erased as well, 60 data symbols and two event words for one slip,
+       while the same weak pilot between two agreeing valid pilots is
+       accepted.
+     - Low
+     - Not fixed yet. A slip at pilot w can count as an agreement for the
+       rule at pilot w+1, since pilot w is valid and agrees with the new
+       quadrant.
+     - Pilot unit testbench, the directed case of RX17 at SLIP_CONFIRM 1
+       with pilot 401 weak (one slip, one disagreement, 60 erased symbols).
+       Not in the suite yet
+   * - RX19
+     - The pilot chapter gives two outcomes for a turned weak pilot at
+       SLIP_CONFIRM 1. Section Tracking makes a weak pilot a disagreement
+       also with C = 1, and section Local settings says that with C = 1
+       every disagreement is a slip. With a quarter turn from pilot 400 and
+       pilot 400 weak with the turned signs, the RTL gives a disagreement at
+       400 and a slip at 401 (40 data symbols, one DISAGREE and one SLIPS
+       count), while the second sentence gives one slip at 400 (20
+       symbols).
+     - Low
+     - Not fixed yet. The sentence in section Local settings should say
+       that with C = 1 every disagreement at a valid pilot is a slip.
+     - Pilot unit testbench, the directed case of RX17 at SLIP_CONFIRM 1
+       with pilot 400 weak. Not in the suite yet

@@ -297,5 +297,6 @@ those of the receiver's plan.
 | Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
 | presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
 | SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
+| Weak pilot at a slip (review findings RX17 to RX19) | A weak pilot among a slip's confirming pilots, or just before its first one, turns the slip into disagreements: up to four event words and four erased regions, so at SLIP_CONFIRM 3 with LOSS_LIMIT 4 one quarter-turn step can drop lock, and the target of at most 180 erased lanes per slip is missed. At SLIP_CONFIRM 1 a weak pilot after a confirmed slip also disagrees, and the pilot chapter gives two outcomes for a turned weak pilot. Not fixed. |
 | Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
 | Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. One coverage run that included the receiver's runs (the CI run of b5e4439) counted 99.8% of the receiver's lines and 99.4% of its branch arms, but its Verilator draw of `crx_top_los_return` failed (row above), so the receiver was left out of `make coverage` and has no cover-point plan yet. |
