@@ -581,3 +581,17 @@ yet and the finding stands in the README's known issues.
        that with C = 1 every disagreement at a valid pilot is a slip.
      - Pilot unit testbench, the directed case of RX17 at SLIP_CONFIRM 1
        with pilot 400 weak. Not in the suite yet
+
+The register reset, ``crx_lock`` and the deeper detector gave no finding.
+The register reset was worked through with the tag-63 edge in the cycle
+before, in and after the one in which the pending copy takes its reset
+values, during a committed tap load, and with TAP_LOAD written after the
+reset while the committed FREEZE is still 1. In each case every unit changes
+settings at one word. ``crx_lock`` is the state in which the word on
+``crx_out`` was released, because the demapper has a fixed latency, so the
+word that drops lock leaves with it high and the sync word with it low. The
+update of detector interval k is registered two cycles before word
+64(k+2) enters the frequency unit with gap-free input, the least margin,
+measured at the first interval after the datapath reset in the frequency
+unit testbench and at the top level. Valid gaps only widen it, because the
+update needs no word beyond the fifth after the interval.
