@@ -589,9 +589,11 @@ values, during a committed tap load, and with TAP_LOAD written after the
 reset while the committed FREEZE is still 1. In each case every unit changes
 settings at one word. ``crx_lock`` is the state in which the word on
 ``crx_out`` was released, because the demapper has a fixed latency, so the
-word that drops lock leaves with it high and the sync word with it low. The
-update of detector interval k is registered two cycles before word
-64(k+2) enters the frequency unit with gap-free input, the least margin,
-measured at the first interval after the datapath reset in the frequency
-unit testbench and at the top level. Valid gaps only widen it, because the
-update needs no word beyond the fifth after the interval.
+word that drops lock leaves with it high and the sync word with it low. In
+``crx_top_sample_slip`` seed 1 with the delayed ``crx_lock``, lock is lost
+at word 8,789 and every word that leaves while ``crx_lock`` is low is erased
+whole. The update of detector interval k is registered two cycles before
+word 64(k+2) enters the frequency unit with gap-free input, the least
+margin, measured at the first interval after the datapath reset in the
+frequency unit testbench and at the top level. Valid gaps only widen it,
+because the update needs no word beyond the fifth after the interval.
