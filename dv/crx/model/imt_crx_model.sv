@@ -81,16 +81,21 @@ class imt_crx_model;
     output_counting = enable;
   endfunction
 
-  // presetn pulse
+  // presetn taking effect between the words already pushed and the next one
   function void reset_registers();
     regs_unit.reset();
-    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
+    if (regs_unit.following()) regs_unit.follow_pending();
+  endfunction
+
+  // crx_rst_n released, in the first cycle in which the datapath runs
+  function void release_datapath();
+    regs_unit.release_datapath();
   endfunction
 
   // APB write between the words already pushed and the next one
   function void write_register(bit [11:0] addr, bit [31:0] data);
     regs_unit.write(addr, data);
-    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
+    if (regs_unit.following()) regs_unit.follow_pending();
   endfunction
 
   // pslverr of a write: TAP_LOAD assumed set for CMD, an index in range for TAP_INDEX

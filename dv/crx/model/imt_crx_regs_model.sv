@@ -47,6 +47,7 @@ class imt_crx_regs_model;
   crx_cfg_t  pending;
   crx_cfg_t  committed;
   bit        first_word_seen;
+  bit        datapath_in_reset;
   int        tap_index;
   bit [4:0]  irq_status;
   bit [4:0]  irq_mask;
@@ -54,6 +55,7 @@ class imt_crx_regs_model;
   bit [31:0] snapshot[COUNTERS];
 
   function new();
+    defaults(committed);
     reset();
   endfunction
 
@@ -89,10 +91,10 @@ class imt_crx_regs_model;
     cfg.prior = CRX_PRIOR_DEFAULT;
   endfunction
 
-  // presetn: every register, counter and interrupt bit
+  // presetn: the host's side only. The committed copy belongs to the datapath and takes the reset
+  // values at its next commit edge, like a write made in the cycle before the reset takes effect.
   function void reset();
     defaults(pending);
-    defaults(committed);
     tap_index = 0;
     irq_status = 0;
     irq_mask = 0;
@@ -102,10 +104,22 @@ class imt_crx_regs_model;
     end
   endfunction
 
-  // crx_rst_n: the committed copy follows the pending one until the first word
+  // crx_rst_n: the committed copy holds the reset values and no command while the datapath is in reset
   function void reset_datapath();
     first_word_seen = 0;
-    follow_pending();
+    datapath_in_reset = 1;
+    defaults(committed);
+  endfunction
+
+  // End of crx_rst_n: the committed copy follows the pending one until the first word
+  function void release_datapath();
+    datapath_in_reset = 0;
+    if (!first_word_seen) follow_pending();
+  endfunction
+
+  // Edges before the first word commit the pending copy
+  function bit following();
+    return !first_word_seen && !datapath_in_reset;
   endfunction
 
   // Commands wait for the first tag-63 commit
@@ -116,8 +130,10 @@ class imt_crx_regs_model;
   endfunction
 
   // Commit rules at the word on the input bus
+  // A first word also ends a datapath reset whose release was not reported
   function void word_seen();
     if (!first_word_seen) begin
+      datapath_in_reset = 0;
       follow_pending();
       first_word_seen = 1;
     end
@@ -188,7 +204,7 @@ class imt_crx_regs_model;
       ADDR_FREQ_INIT: pending.freq_init = crx_sat(signed_field(data, 0, 24), CRX_NCO_LIMIT);
       ADDR_FREQ_LOOP: begin
         pending.freq_gain = data[3:0];
-        pending.slope_gain = data[7:4];
+        pending.slope_gain = data[7:4] < CRX_SLOPE_GAIN_MIN ? CRX_SLOPE_GAIN_MIN : data[7:4];
         pending.fd_thresh = data[31:16];
       end
       ADDR_PHASE: pending.bps_limit = data[7:0];

@@ -243,6 +243,87 @@ module tb_crx_model_selftest;
     return errors;
   endfunction
 
+  // Pass words 'first' to 'last' through the register model's commit rules
+  function automatic void pass_words(imt_crx_regs_model regs, int first, int last);
+    for (int w = first; w <= last; w++) begin
+      regs.word_seen();
+      regs.word_done(w & 16'hffff);
+    end
+  endfunction
+
+  function automatic int expect_value(string what, int seen, int want);
+    if (seen == want) return 0;
+    $error("register rules: %s is %0d, %0d expected", what, seen, want);
+    return 1;
+  endfunction
+
+  // Register rules of the chapter "Receiver registers": the stored-as rule of SLOPE_GAIN, the committed
+  // copy across presetn and crx_rst_n, and a committed tap load that a register reset meets
+  function automatic int check_register_rules();
+    imt_crx_regs_model regs;
+    int errors;
+    bit [31:0] data;
+    errors = 0;
+    regs = new();
+
+    // Store a SLOPE_GAIN below the minimum as the minimum
+    for (int gain = 0; gain < 16; gain++) begin
+      regs.write(CRX_REG_FREQ_LOOP, 32'h0040_0003 | (gain << CRX_FLOOP_SLOPE_GAIN_LO));
+      data = regs.read(CRX_REG_FREQ_LOOP);
+      errors += expect_value($sformatf("SLOPE_GAIN written as %0d", gain), data[7:4], gain < 2 ? 2 : gain);
+      errors += expect_value("FREQ_GAIN beside it", data[3:0], 3);
+    end
+    regs.reset();
+
+    // Commit LLR_GAIN 32 before word 0, then reset the registers in mid-interval
+    regs.reset_datapath();
+    regs.write(CRX_REG_DEMAP, 32);
+    errors += expect_value("LLR_GAIN committed in datapath reset", regs.committed.llr_gain, 16);
+    regs.release_datapath();
+    errors += expect_value("LLR_GAIN committed after the release", regs.committed.llr_gain, 32);
+    pass_words(regs, 0, 84);
+    regs.reset();
+    errors += expect_value("pending LLR_GAIN after presetn", regs.read(CRX_REG_DEMAP), 16);
+    errors += expect_value("committed LLR_GAIN after presetn", regs.committed.llr_gain, 32);
+    pass_words(regs, 85, 126);
+    errors += expect_value("committed LLR_GAIN before word 128", regs.committed.llr_gain, 32);
+    pass_words(regs, 127, 127);
+    errors += expect_value("committed LLR_GAIN from word 128", regs.committed.llr_gain, 16);
+
+    // Commit a tap load for words 192 on, then reset the registers before its load word
+    regs.write(CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+    pass_words(regs, 128, 191);
+    regs.write(CRX_REG_TAP_STAGE_BASE, 32'h0005_0007);
+    regs.write(CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
+    pass_words(regs, 192, 255);
+    errors += expect_value("committed TAP_LOAD", regs.committed.tap_load, 1);
+    pass_words(regs, 256, 270);
+    regs.reset();
+    errors += expect_value("CMD after presetn", regs.read(CRX_REG_CMD), 0);
+    errors += expect_value("TAP_STAGE[0] after presetn", regs.read(CRX_REG_TAP_STAGE_BASE), 0);
+    errors += expect_value("committed TAP_LOAD after presetn", regs.committed.tap_load, 1);
+    errors += expect_value("committed staged tap 0 after presetn", regs.committed.tap_i[0], 7);
+    errors += expect_value("TAP_LOAD while the committed FREEZE holds", regs.write_is_error(CRX_REG_CMD, 2), 0);
+    pass_words(regs, 271, 318);
+    errors += expect_value("committed TAP_LOAD at the end of its interval", regs.committed.tap_load, 1);
+    pass_words(regs, 319, 319);
+    errors += expect_value("committed TAP_LOAD from word 320", regs.committed.tap_load, 0);
+    errors += expect_value("committed FREEZE from word 320", regs.committed.freeze, 0);
+    errors += expect_value("committed staged tap 0 from word 320", regs.committed.tap_i[0], 0);
+
+    // A datapath reset holds the reset values until its release and keeps the pending copy
+    regs.write(CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+    regs.write(CRX_REG_DEMAP, 40);
+    pass_words(regs, 321, 383);
+    regs.reset_datapath();
+    errors += expect_value("committed FREEZE in datapath reset", regs.committed.freeze, 0);
+    errors += expect_value("TAP_LOAD in datapath reset", regs.write_is_error(CRX_REG_CMD, 2), 1);
+    regs.release_datapath();
+    errors += expect_value("TAP_LOAD after the release", regs.write_is_error(CRX_REG_CMD, 2), 0);
+    errors += expect_value("committed LLR_GAIN after the release", regs.committed.llr_gain, 40);
+    return errors;
+  endfunction
+
   initial begin
     real    angle;
     real    freq;
@@ -280,9 +361,10 @@ module tb_crx_model_selftest;
       $error("%0d constant table entries differ from the generated tables", check_tables());
       failures++;
     end else $display("selftest: constant tables agree with the generated ones");
+    if (check_register_rules() != 0) failures++;
+    else $display("selftest: register commit and stored-as rules hold");
     model.reset_registers();
     model.reset_datapath();
-
 
     for (int w = 0; w < words; w++) begin
       source.next_word(word_x, word_y);
