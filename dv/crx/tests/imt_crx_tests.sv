@@ -1,6 +1,7 @@
 // Receiver top-level tests
 
 `include "imt_crx_test_accuracy.sv"
+`include "imt_crx_test_regs.sv"
 
 // Clean static channel
 class imt_crx_test_static extends imt_crx_test;
@@ -717,6 +718,6 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
       accuracy_test = new(name, vif, twin_vif);
       return accuracy_test;
     end
-    default: return null;
+    default: return imt_crx_make_regs_test(name, vif, twin_vif);
   endcase
 endfunction

@@ -1,0 +1,2 @@
++define+CRX_TWIN
+-f dv/flists/crx_top.f
