@@ -107,7 +107,7 @@ endclass
 // committed tap load, each on a gap-free receiver and a twin with random valid gaps
 class imt_crx_test_preset extends imt_crx_test_regs_base;
   localparam int LOW_GAIN = 2;
-  int offsets[3] = '{4, 24, 44};
+  int offsets[3] = '{4, 22, 44};
   bit [31:0] staged[CRX_TAP_COUNT];
 
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -152,8 +152,8 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
   // Random twin gaps from a few words before the boundary, and presetn once the main input has passed
   // boundary + offset and the twin boundary + 2, so both receivers have committed the boundary
   task automatic preset_after(int boundary, int offset, string suffix);
-    wait_main(boundary - 16);
-    env.twin_drv.gap_percent = 15;
+    wait_main(boundary - 40);
+    env.twin_drv.gap_percent = 30;
     wait_main(boundary + offset);
     main_hold = 1;
     while (env.twin_drv.presented < boundary + 2) env.wait_cycles(1);
@@ -179,6 +179,9 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
     boundary = start + CRX_COMMIT_WORDS;
     $display("%s: round %0d, LLR_GAIN %0d from word %0d, presetn after word %0d", name, round, LOW_GAIN, start,
              boundary + offset);
+
+    // The review's case: a 20-cycle gap after word 10 of the interval and presetn near word 20
+    if (round == 1) env.twin_drv.pause_after[boundary+11] = 20;
     preset_after(boundary, offset, $sformatf("%0d", round));
     wait_main(boundary + 2 * CRX_COMMIT_WORDS);
     pause_quiet();
