@@ -216,13 +216,19 @@ class imt_crx_pilot_model;
     value_q = line_q[p][raw&(RING-1)][lane[p]];
   endfunction
 
-  // Rotation of aligned pilot k against its prediction, minus the quadrant; -1 for an invalid pilot
+  // Rotation of aligned pilot k against its prediction, minus the quadrant, for a valid or a weak pilot
   function int pilot_error(int p, int k, bit [1:0] predicted, int quadrant);
     int value_i;
     int value_q;
     aligned_pilot(p, k, value_i, value_q);
-    if (!pilot_valid(value_i, value_q)) return -1;
     return (corner(value_i, value_q) - bits_corner(predicted) - quadrant) & 3;
+  endfunction
+
+  function bit aligned_valid(int p, int k);
+    int value_i;
+    int value_q;
+    aligned_pilot(p, k, value_i, value_q);
+    return pilot_valid(value_i, value_q);
   endfunction
 
   // Region k erased by the decisions around it
@@ -384,6 +390,7 @@ class imt_crx_pilot_model;
     bit [6:0] state;
     bit [1:0] predicted[3];
     int error[3];
+    bit valid[3];
     int quadrant;
     int decision;
     for (int p = 0; p < 2; p++) begin
@@ -393,9 +400,16 @@ class imt_crx_pilot_model;
         state = shift_in(state, predicted[n]);
       end
       quadrant = quad_at[p][w&(RING-1)];
-      for (int n = 0; n < 3; n++) error[n] = pilot_error(p, w + 1 + n, predicted[n], quadrant);
-      if (error[0] == 0) decision = AGREE;
-      else if (error[0] > 0 && (confirm < 2 || error[1] == error[0]) && (confirm < 3 || error[2] == error[0]))
+      for (int n = 0; n < 3; n++) begin
+        error[n] = pilot_error(p, w + 1 + n, predicted[n], quadrant);
+        valid[n] = aligned_valid(p, w + 1 + n);
+      end
+
+      // A weak pilot agrees only between an agreement and a valid agreeing pilot, and is never a slip
+      if (error[0] == 0 && valid[0]) decision = AGREE;
+      else if (error[0] == 0 && decision_at[p][w&(RING-1)] == AGREE && valid[1] && error[1] == 0) decision = AGREE;
+      else if (error[0] != 0 && valid[0] && (confirm < 2 || (valid[1] && error[1] == error[0])) &&
+               (confirm < 3 || (valid[2] && error[2] == error[0])))
         decision = SLIP;
       else decision = DISAGREE;
       if (decision == SLIP) begin
@@ -540,12 +554,19 @@ class imt_crx_pilot_model;
       if (locked && !word_bad(w)) begin
         if (k == w) fb_dd[p] = !region_erased(w) && !region_erased(w + 1);
         else begin
-          // Region w+2 counts as erased unless pilot w+2 agrees with the quadrant at pilot w+1
+          // Region w+2 counts as erased unless pilot w+2 would agree with the quadrant at pilot w+1
           next_erased = 0;
           for (int o = 0; o < 2; o++) begin
+            bit [1:0] later;
+            int quadrant;
+            bit agrees;
             predicted = predict(generator[o], out_poly[o]);
-            if (decision_at[o][(w+1)&(RING-1)] == DISAGREE) next_erased = 1;
-            if (pilot_error(o, w + 2, predicted, quad_at[o][(w+1)&(RING-1)]) != 0) next_erased = 1;
+            later = predict(shift_in(generator[o], predicted), out_poly[o]);
+            quadrant = quad_at[o][(w+1)&(RING-1)];
+            agrees = pilot_error(o, w + 2, predicted, quadrant) == 0 && (aligned_valid(o, w + 2) ||
+                (decision_at[o][(w+1)&(RING-1)] == AGREE && aligned_valid(o, w + 3) &&
+                 pilot_error(o, w + 3, later, quadrant) == 0));
+            if (decision_at[o][(w+1)&(RING-1)] == DISAGREE || !agrees) next_erased = 1;
           end
           fb_dd[p] = !region_erased(w + 1) && !next_erased;
         end
