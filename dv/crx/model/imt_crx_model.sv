@@ -59,8 +59,9 @@ class imt_crx_model;
     reset_datapath();
   endfunction
 
-  // crx_rst_n pulse; output words not yet popped are lost with the pipeline
-  function void reset_datapath();
+  // crx_rst_n taking effect; output words not yet popped are lost with the pipeline. With held set the
+  // committed settings stay at their reset values until release_datapath().
+  function void reset_datapath(bit held = 0);
     in_unit.reset();
     fir_unit.init_taps();
     nco_unit.reset();
@@ -69,7 +70,7 @@ class imt_crx_model;
     acq_unit.reset();
     adapt_unit.reset();
     demap_unit.reset();
-    regs_unit.reset_datapath();
+    regs_unit.reset_datapath(held);
     copy_taps();
     out_head = 0;
     out_count = 0;

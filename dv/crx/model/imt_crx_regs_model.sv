@@ -104,11 +104,14 @@ class imt_crx_regs_model;
     end
   endfunction
 
-  // crx_rst_n: the committed copy holds the reset values and no command while the datapath is in reset
-  function void reset_datapath();
+  // crx_rst_n: while the datapath is held in reset the committed copy holds the reset values and no command.
+  // A caller that does not report the release with release_datapath() gets the copy of the released
+  // datapath at once, which differs only in the cfg_freeze that a TAP_LOAD write meets during the reset.
+  function void reset_datapath(bit held);
     first_word_seen = 0;
-    datapath_in_reset = 1;
-    defaults(committed);
+    datapath_in_reset = held;
+    if (held) defaults(committed);
+    else follow_pending();
   endfunction
 
   // End of crx_rst_n: the committed copy follows the pending one until the first word

@@ -276,7 +276,7 @@ module tb_crx_model_selftest;
     regs.reset();
 
     // Commit LLR_GAIN 32 before word 0, then reset the registers in mid-interval
-    regs.reset_datapath();
+    regs.reset_datapath(1);
     regs.write(CRX_REG_DEMAP, 32);
     errors += expect_value("LLR_GAIN committed in datapath reset", regs.committed.llr_gain, 16);
     regs.release_datapath();
@@ -315,12 +315,16 @@ module tb_crx_model_selftest;
     regs.write(CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
     regs.write(CRX_REG_DEMAP, 40);
     pass_words(regs, 321, 383);
-    regs.reset_datapath();
+    regs.reset_datapath(1);
     errors += expect_value("committed FREEZE in datapath reset", regs.committed.freeze, 0);
     errors += expect_value("TAP_LOAD in datapath reset", regs.write_is_error(CRX_REG_CMD, 2), 1);
     regs.release_datapath();
     errors += expect_value("TAP_LOAD after the release", regs.write_is_error(CRX_REG_CMD, 2), 0);
     errors += expect_value("committed LLR_GAIN after the release", regs.committed.llr_gain, 40);
+
+    // Without a reported release the committed copy is that of the released datapath at once
+    regs.reset_datapath(0);
+    errors += expect_value("TAP_LOAD after an unreported release", regs.write_is_error(CRX_REG_CMD, 2), 0);
     return errors;
   endfunction
 
