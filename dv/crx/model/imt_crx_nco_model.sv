@@ -23,8 +23,8 @@ class imt_crx_nco_model;
   int  phase_prev_x;
   int  phase_prev_y;
 
-  // Interval at which the last reload applied
-  int  reload_interval;
+  // Updates not held since the last reload or the last interval held for loss of signal
+  int  updates;
 
   // Reloads waiting for their word
   int  reload_word[4];
@@ -52,7 +52,7 @@ class imt_crx_nco_model;
     phase_prev_x = 0;
     phase_prev_y = 0;
     reloads = 0;
-    reload_interval = 0;
+    updates = 0;
     last_angle = 0;
     last_magnitude = 0;
     last_held = 0;
@@ -128,13 +128,17 @@ class imt_crx_nco_model;
       last_magnitude = magnitude;
       last_held = det_los[index] || magnitude < gain_prev[2] || discard[index];
       if (!last_held) begin
-        // The detector's shift grows by two 32 intervals after a reload, and an interval
-        // released entirely in lock moves the increment by its slope alone
-        shift = k - reload_interval < 32 ? gain_prev[0] : (gain_prev[0] + 2 > 15 ? 15 : gain_prev[0] + 2);
+        // The detector's shift grows by two after 64 updates, and an interval released
+        // entirely in lock moves the increment by its slope alone
+        shift = updates < 64 ? gain_prev[0] : (gain_prev[0] + 2 > 15 ? 15 : gain_prev[0] + 2);
         step = longint'(freq) + (all_locked[index] ? 0 : crx_rnd(angle, shift))
              + crx_rnd(128 * longint'(slope_x[index] + slope_y[index]), gain_prev[1]);
         freq = int'(crx_sat_long(step, CRX_NCO_LIMIT));
+        updates++;
       end
+
+      // Loss of signal starts the count again; a hold for a low magnitude leaves it
+      if (det_los[index]) updates = 0;
       clear_interval(index);
     end
 
@@ -143,7 +147,7 @@ class imt_crx_nco_model;
     for (int r = 0; r < reloads; r++) if (reload_word[r] == w) reload = 1;
     if (reload) begin
       freq = freq_init;
-      reload_interval = w >> 6;
+      updates = 0;
       discard[((w>>6)-1)%RING] = 1;
       for (int r = 0; r < reloads; r++)
         if (reload_word[r] == w) begin
