@@ -109,6 +109,7 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
   localparam int LOW_GAIN = 2;
   int offsets[3] = '{4, 22, 44};
   bit [31:0] staged[CRX_TAP_COUNT];
+  bit late;
 
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
     super.new(name, vif, twin_vif);
@@ -160,8 +161,8 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
     main_hold = 0;
     $display("%s: presetn with the main input at word %0d and the twin at word %0d, boundary %0d", name,
              env.drv.presented, env.twin_drv.presented, boundary);
-    if (env.drv.presented >= boundary + CRX_COMMIT_WORDS - 8)
-      $error("%s: presetn came too late in the interval from word %0d", name, boundary);
+    late = env.drv.presented >= boundary + CRX_COMMIT_WORDS - 8;
+    if (late) $error("%s: presetn came too late in the interval from word %0d", name, boundary);
     preset_in_traffic({"presetn_first_cycle_access_", suffix}, {"presetn_first_cycle_word_", suffix});
   endtask
 
@@ -193,7 +194,7 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
     reset_mean = mean_llr(boundary + CRX_COMMIT_WORDS, boundary + 2 * CRX_COMMIT_WORDS - 1);
     $display("%s: round %0d, mean unerased LLR magnitude %0.2f before word %0d and %0.2f after it", name, round,
              low_mean, boundary + CRX_COMMIT_WORDS, reset_mean);
-    if (low_mean > 0.0 && reset_mean > 1.5 * low_mean) check_ran($sformatf("gain_round_%0d", round));
+    if (!late && low_mean > 0.0 && reset_mean > 1.5 * low_mean) check_ran($sformatf("gain_round_%0d", round));
     else
       $error("%s: round %0d, the LLR magnitude did not rise at the boundary after presetn (%0.2f, %0.2f)", name,
              round, low_mean, reset_mean);
@@ -234,7 +235,7 @@ class imt_crx_test_preset extends imt_crx_test_regs_base;
         $error("%s: tap %0d reads %08h after the load of %08h", name, i, value, staged[i]);
       end
     end
-    if (mismatches == 0) check_ran("load_read_back");
+    if (!late && mismatches == 0) check_ran("load_read_back");
     restart_counters();
     main_hold = 0;
   endtask
@@ -302,6 +303,7 @@ class imt_crx_test_commit_edges extends imt_crx_test_regs_base;
   localparam bit [31:0] LOS_NONE = {9'd0, 7'(CRX_SAT_LIMIT_DEFAULT), 16'(CRX_LOS_THRESH_DEFAULT)};
   localparam bit [31:0] FREQ_START = 3000;
   localparam int ROUND_WORDS = 200;
+  localparam int PRESENT_DELAY = 3;
 
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
     super.new(name, vif, twin_vif);
@@ -327,11 +329,11 @@ class imt_crx_test_commit_edges extends imt_crx_test_regs_base;
 
   // Commit word of a write whose access cycle is 'cycle' cycles after the acceptance of word 0, with gap-free
   // input: the chapter "Receiver registers", section "Commit rule", with word w on the input unit's output
-  // three cycles after its acceptance
+  // PRESENT_DELAY cycles after its acceptance
   static function int commit_word(int cycle);
     int last_tag;
-    if (cycle <= 3 - 2) return 0;
-    last_tag = cycle - 3 >= 0 ? cycle - 3 : -1;
+    if (cycle <= PRESENT_DELAY - 2) return 0;
+    last_tag = cycle - PRESENT_DELAY >= 0 ? cycle - PRESENT_DELAY : -1;
     return CRX_COMMIT_WORDS * ((last_tag + 1) / CRX_COMMIT_WORDS + 1);
   endfunction
 
@@ -358,6 +360,7 @@ class imt_crx_test_commit_edges extends imt_crx_test_regs_base;
     int wake;
     int first;
     int expected;
+    bit placed;
     bit [31:0] count;
     cycles = '{d, 30, 63 + d, 93};
     values = '{LOS_ALL, LOS_NONE, LOS_ALL, LOS_NONE};
@@ -388,12 +391,15 @@ class imt_crx_test_commit_edges extends imt_crx_test_regs_base;
     first = env.sb.accept_cycle.size() > 0 ? env.sb.accept_cycle[0] : -1;
     $display("%s: round %0d, word 0 accepted in cycle %0d, writes in cycles %0d, %0d, %0d, %0d", name, d, first,
              r[0].done_cycle, r[1].done_cycle, r[2].done_cycle, r[3].done_cycle);
-    if (first != env.run_start[1])
+    placed = first == env.run_start[1];
+    if (!placed)
       $error("%s: word 0 accepted in cycle %0d, the datapath runs from %0d", name, first, env.run_start[1]);
     foreach (r[i])
-      if (r[i].done_cycle - first != cycles[i] || r[i].error)
+      if (r[i].done_cycle - first != cycles[i] || r[i].error) begin
+        placed = 0;
         $error("%s: write %0d in cycle %0d, %0d after word 0, planned %0d", name, i, r[i].done_cycle,
                r[i].done_cycle - first, cycles[i]);
+      end
     if (d == 0 && r[0].done_cycle == env.run_start[1] && first == env.run_start[1]) begin
       check_ran("crx_rst_n_first_cycle_access");
       check_ran("crx_rst_n_first_cycle_word");
@@ -405,9 +411,10 @@ class imt_crx_test_commit_edges extends imt_crx_test_regs_base;
     env.apb.write(CRX_REG_CNT_CTRL, (32'h1 << CRX_CNT_CTRL_SNAP) | (32'h1 << CRX_CNT_CTRL_CLEAR));
     env.apb.read(CRX_REG_CNT_BASE + 12'(4 * CRX_CNT_LOS_WORDS), count, 1);
     expected = los_words(cycles, values, env.sb.accept_cycle.size());
-    $display("%s: writes at word 0 + %0d and word 63 + %0d commit at words %0d and %0d, %0d loss-of-signal words (%0d by the rule)",
-             name, d, d, commit_word(cycles[0]), commit_word(cycles[2]), count, expected);
-    if (count == expected) check_ran($sformatf("round_%0d", d));
+    $display("%s: writes at word 0 + %0d and word 63 + %0d commit at words %0d and %0d", name, d, d,
+             commit_word(cycles[0]), commit_word(cycles[2]));
+    $display("%s: %0d loss-of-signal words, %0d by the rule", name, count, expected);
+    if (placed && count == expected) check_ran($sformatf("round_%0d", d));
     else $error("%s: LOS_WORDS %0d after the writes at cycle offset %0d, the commit rule gives %0d", name, count, d,
                 expected);
     env.apb.read(CRX_REG_FREQ, count, 1);
