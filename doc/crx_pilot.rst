@@ -88,12 +88,12 @@ word releases exactly one word, in order.
 
 Note that the events and the feedback are combinational outputs of the
 release cycle, so the path from the delay line through the pilot decisions
-to the acquisition state closes within one cycle. Synthesis of the pilot
-unit and the acquisition unit together at 2.5 ns, slow corner, before
-layout, left 171 ps of slack on it before the weak-pilot rule of section
-Tracking. With the rule, the pilot unit alone, its outputs given 30% of the
-period for the acquisition unit, leaves 247 ps (33 ps in the layout
-estimate). The two units together were not synthesized again.
+to the acquisition state closes within one cycle. The pilot unit and the
+acquisition unit, synthesized together alone at 2.5 ns at the slow corner
+(``tools/synth_top.sh`` with a wrapper of the two that is not kept), leave
+289 ps of slack before layout and 29 ps in the layout estimate, on a path
+into the acquisition counter. The same run on the units without the
+weak-pilot rule of section Tracking gave 233 ps and 32 ps.
 
 .. list-table::
    :header-rows: 1
@@ -506,10 +506,11 @@ weak-pilot rule it was run with the simulator on seeds 1 to 40 (441 weak
 pilots with the predicted signs, 80 of them next to a disturbed pilot) and
 with a random start state of the pilot unit and of the acquisition unit on
 one seed each. The same testbench fails on the tracker without the rule,
-with 254 errors on seed 1. The runs with Verilator (``--binary --timing
---assert``, two seeds) were made before the rule and not repeated. Their
-line coverage of the five RTL files over seeds 1 and 2 left one line
-unreached: the negation of -512, which the phase search never gives. The bound checkers
+with 254 errors on seed 1. Verilator (``--binary --timing --assert``)
+runs it on seeds 1 and 2 with the rule. Before the rule its line coverage
+of the five RTL files over the same seeds left one line unreached: the
+negation of -512, which the phase search never gives. Coverage was not
+measured again. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic
