@@ -59,8 +59,9 @@ class imt_crx_model;
     reset_datapath();
   endfunction
 
-  // crx_rst_n pulse; output words not yet popped are lost with the pipeline
-  function void reset_datapath();
+  // crx_rst_n taking effect; output words not yet popped are lost with the pipeline. With held set the
+  // committed settings stay at their reset values until release_datapath().
+  function void reset_datapath(bit held = 0);
     in_unit.reset();
     fir_unit.init_taps();
     nco_unit.reset();
@@ -69,7 +70,7 @@ class imt_crx_model;
     acq_unit.reset();
     adapt_unit.reset();
     demap_unit.reset();
-    regs_unit.reset_datapath();
+    regs_unit.reset_datapath(held);
     copy_taps();
     out_head = 0;
     out_count = 0;
@@ -81,16 +82,21 @@ class imt_crx_model;
     output_counting = enable;
   endfunction
 
-  // presetn pulse
+  // presetn taking effect between the words already pushed and the next one
   function void reset_registers();
     regs_unit.reset();
-    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
+    if (regs_unit.following()) regs_unit.follow_pending();
+  endfunction
+
+  // crx_rst_n released, in the first cycle in which the datapath runs
+  function void release_datapath();
+    regs_unit.release_datapath();
   endfunction
 
   // APB write between the words already pushed and the next one
   function void write_register(bit [11:0] addr, bit [31:0] data);
     regs_unit.write(addr, data);
-    if (!regs_unit.first_word_seen) regs_unit.follow_pending();
+    if (regs_unit.following()) regs_unit.follow_pending();
   endfunction
 
   // pslverr of a write: TAP_LOAD assumed set for CMD, an index in range for TAP_INDEX
