@@ -40,7 +40,20 @@ UNITS = [
     ("top", "rtl/imt_top"),
     ("lib", "rtl/lib/"),
     ("macros", "rtl/macros/"),
+    ("crx_in", "rtl/imt_crx_in"),
+    ("crx_fir", "rtl/imt_crx_fir"),
+    ("crx_nco", "rtl/imt_crx_nco"),
+    ("crx_bps", "rtl/imt_crx_bps"),
+    ("crx_pilot", "rtl/imt_crx_pilot"),
+    ("crx_acq", "rtl/imt_crx_acq"),
+    ("crx_adapt", "rtl/imt_crx_adapt"),
+    ("crx_demap", "rtl/imt_crx_demap"),
+    ("crx_regs", "rtl/imt_crx_regs"),
+    ("crx_top", "rtl/imt_crx_top"),
 ]
+
+# Tests that drive a whole block at its ports, as opposed to one unit
+TOP_TESTS = re.compile(r"^(top|crx_top|crx_system)")
 
 
 def unit_of(path):
@@ -399,7 +412,15 @@ def ranges(numbers):
 def required_points(doc):
     """Cover points and the tests that require them, from the test plan table."""
     text = open(doc).read()
-    section = text.split("Cover points", 1)[1].split("\nRunning", 1)[0]
+    found = re.search(r"^Cover points\n[-=~^]{3,}\n", text, re.M)
+    if not found:
+        raise SystemExit(f"coverage: no section 'Cover points' in {doc}")
+    section = text[found.end():]
+
+    # End the section at the next heading, a title line underlined with punctuation
+    heading = re.search(r"^\S[^\n]*\n[-=~^]{3,}\n", section, re.M)
+    if heading:
+        section = section[:heading.start()]
     required = []
     rows = re.findall(r"\*\s+-\s+(.+?)\n\s+-\s+(.+?)\n", section)
     for points, tests in rows[1:]:
@@ -432,6 +453,11 @@ def table(rows, header):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--add-list", action="append", default=[],
+                        help="further runs in the format of the test list, never left out by --skip; may repeat")
+    parser.add_argument("--plan", action="append", default=[],
+                        help="test plan whose 'Cover points' table is required; may repeat "
+                             "(doc/verification.rst if none is given)")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
@@ -454,14 +480,27 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     known = read_known(args.known)
     entries = read_list(args.list)
-    listed = {entry[0] for entry in entries}
+    added = []
+    for path in args.add_list:
+        added += read_list(path)
+    listed = {entry[0] for entry in entries + added}
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
-    skipped = sorted({e[0] for e in entries if skip_test(e[0], args.skip)})
-    skipped_entries = [e for e in entries if e[0] in skipped]
+        added = [e for e in added if e[0] in args.only.split(",")]
+    # Leave out the runs that match --skip, and take a further list's runs of a test in their place
+    added_names = {entry[0] for entry in added}
+    left_out = [e for e in entries if skip_test(e[0], args.skip)]
+    entries = [e for e in entries if not skip_test(e[0], args.skip)]
+    skipped_entries = [e for e in left_out if e[0] not in added_names]
+    skipped = sorted({e[0] for e in skipped_entries})
     if skipped:
         log("coverage: leaving out " + ", ".join(skipped) + f", whose cover points come from {args.test_logs}")
-        entries = [e for e in entries if e[0] not in skipped]
+    if added:
+        log(f"coverage: {len(added)} runs from {', '.join(args.add_list)}: "
+            + ", ".join(sorted(added_names)))
+    for entry in added:
+        if entry not in entries:
+            entries.append(entry)
     if not entries:
         log("coverage: no tests selected")
         return 1
@@ -523,7 +562,7 @@ def main():
     read_points(merged, points, exclusions)
     by_source = {"unit": {}, "top": {}}
     for entry, data in data_files:
-        read_points(data, by_source["top" if entry[0].startswith("top") else "unit"], exclusions)
+        read_points(data, by_source["top" if TOP_TESTS.match(entry[0]) else "unit"], exclusions)
     merged_files = figures(points)
     source_files = {name: figures(p) for name, p in by_source.items()}
 
@@ -613,10 +652,12 @@ def main():
         for name, count in covers.items():
             cover_totals[name] = cover_totals.get(name, 0) + count
             counts[name] = max(counts.get(name, 0), count)
-    top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
+    top_ran = any(TOP_TESTS.match(entry[0]) for entry, passed, *_ in runs if passed)
 
     # Take the cover points of the tests left out from their runs in make test, which must have passed
-    required = required_points(os.path.join(ROOT, "doc", "verification.rst"))
+    required = []
+    for plan in args.plan or [os.path.join(ROOT, "doc", "verification.rst")]:
+        required += required_points(plan)
     planned = {test for _, _, tests in required for test in tests}
     from_logs = set()
     for test, seed, *_ in skipped_entries:

@@ -8,10 +8,23 @@ COVERAGE_THREADS ?= 4
 
 # Leave out the 2,000-block throughput runs, which take about an hour each in Verilator, and
 # the all-zero runs past the first, which take the same lines and branch arms at other start
-# rows. Their cover points are read from the logs of make test. The receiver's runs are left
-# out too, because its coverage is not yet part of the plan, and Verilator draws other channels
-# from the same seeds, so a run there is a different test from the one in make test.
+# rows. Their cover points are read from the logs of make test. The receiver's tests of the
+# regression list are left out as well, because Verilator draws other channels from the same
+# seeds, so a run there is a different test from the one in make test. The receiver's runs
+# for coverage are named in their own list instead.
 COVERAGE_SKIP ?= top_long*,top_zero_rows1,top_zero_rows2,top_zero_rows3,top_zero_rows4,top_zero_rows5,top_zero_rows6,top_zero_rows7,top_zero_mag4,crx_*
+COVERAGE_FULL_SKIP ?= top_long*,crx_*
+
+# Receiver runs, in the format of the regression list, and the receiver's runs of
+# make coverage-full, the same unless a list of its own is given
+COVERAGE_CRX_RUNS ?= dv/coverage/crx_runs.list
+COVERAGE_FULL_CRX_RUNS ?= $(COVERAGE_CRX_RUNS)
+
+# Test plans whose cover-point tables are required
+COVERAGE_PLANS ?= doc/verification.rst
+
+COVERAGE_ARGS = --build $(COVERAGE_DIR) --jobs $(JOBS) --threads $(COVERAGE_THREADS) \
+                $(addprefix --plan ,$(COVERAGE_PLANS))
 
 # Keep the default goal of the including Makefile
 coverage_default_goal := $(.DEFAULT_GOAL)
@@ -19,12 +32,12 @@ coverage_default_goal := $(.DEFAULT_GOAL)
 .PHONY: coverage coverage-full
 
 coverage:
-	$(PYTHON) scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(JOBS) \
-	  --threads $(COVERAGE_THREADS) --skip '$(COVERAGE_SKIP)'
+	$(PYTHON) scripts/coverage.py $(COVERAGE_ARGS) --skip '$(COVERAGE_SKIP)' \
+	  --add-list $(COVERAGE_CRX_RUNS)
 
 # Every run of the list but the throughput runs, outside CI
 coverage-full:
-	$(PYTHON) scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(JOBS) \
-	  --threads $(COVERAGE_THREADS) --skip 'top_long*,crx_*'
+	$(PYTHON) scripts/coverage.py $(COVERAGE_ARGS) --skip '$(COVERAGE_FULL_SKIP)' \
+	  --add-list $(COVERAGE_FULL_CRX_RUNS)
 
 .DEFAULT_GOAL := $(coverage_default_goal)
