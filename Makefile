@@ -133,10 +133,12 @@ pycheck:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(PYCHECK_RUNS)
 
 pycheck-tables:
+	@mkdir -p $(BUILD_DIR)/pycheck
 	$(SIM_RUN) siso 5 +dump_single=$(BUILD_DIR)/pycheck/single.txt
 	$(PYTHON) dv/py/check_code_tables.py --single-dump $(BUILD_DIR)/pycheck/single.txt
 
 pycheck-encoder:
+	@mkdir -p $(BUILD_DIR)/pycheck
 	$(SIM_RUN) tx 5 +tx_dump=$(BUILD_DIR)/pycheck/tx.txt
 	$(PYTHON) dv/py/check_encoder.py --tx-dump $(BUILD_DIR)/pycheck/tx.txt
 
@@ -147,6 +149,7 @@ pycheck-margin:
 	$(PYTHON) dv/py/table_margin.py
 
 pycheck-crx-prbs:
+	@mkdir -p $(BUILD_DIR)/pycheck
 	$(SIM_RUN) crx_prbs_dump 1 +prbs_dump=$(BUILD_DIR)/pycheck/crx_prbs.txt
 	$(PYTHON) dv/py/check_crx_prbs.py --prbs-dump $(BUILD_DIR)/pycheck/crx_prbs.txt
 
