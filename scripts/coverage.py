@@ -441,6 +441,24 @@ def required_points(doc):
     return required
 
 
+def contribution(hits, runs, required):
+    """Table of what each run adds: its points, those no other run hits, and its cover-point rows."""
+    seconds = {entry: time_taken for entry, _, _, _, _, _, time_taken in runs}
+    counts = {}
+    for points in hits.values():
+        for ident in points:
+            counts[ident] = counts.get(ident, 0) + 1
+    rows = []
+    for entry, points in sorted(hits.items(), key=lambda item: -seconds.get(item[0], 0)):
+        alone = sum(1 for ident in points if counts[ident] == 1)
+        plan = sum(1 for _, _, tests in required if entry[0] in tests)
+        rows.append([entry[0], entry[1], f"{seconds.get(entry, 0):.0f}", len(points), alone, plan])
+    text = ["Line and branch points of each merged run, the points that no other run hits, and the "
+            "cover-point rows of the test plans that name its test"]
+    text.append(table(rows, ["test", "seed", "run s", "points", "only here", "plan rows"]))
+    return "\n".join(text)
+
+
 def table(rows, header):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     lines = ["  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)).rstrip()]
@@ -561,8 +579,12 @@ def main():
     points = {}
     read_points(merged, points, exclusions)
     by_source = {"unit": {}, "top": {}}
+    hits = {}
     for entry, data in data_files:
         read_points(data, by_source["top" if TOP_TESTS.match(entry[0]) else "unit"], exclusions)
+        own = {}
+        read_points(data, own, exclusions)
+        hits[entry] = {ident for ident, (count, _) in own.items() if count > 0}
     merged_files = figures(points)
     source_files = {name: figures(p) for name, p in by_source.items()}
 
@@ -728,6 +750,8 @@ def main():
         report.append("All cover points, summed over the passing top-level runs")
         report.append(table([[name, count] for name, count in sorted(cover_totals.items())], ["point", "count"]))
         report.append("")
+    report.append(contribution(hits, runs, required))
+    report.append("")
     report.append("Uncovered lines and branch arms (annotated sources in " + annotated + ")")
     report.extend(missed)
     report.append("")
