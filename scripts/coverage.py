@@ -17,15 +17,19 @@ from run_tests import read_known, read_list  # noqa: E402
 
 TARGET = 90.0
 
-# Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
-# testbenches an order of magnitude slower. Keep the default loop unrolling, because a
-# higher --unroll-count multiplies the C++ of the RTL loops and of the testbenches.
+# Verilate and compile in two steps, because the front end runs on one thread for minutes
+# on the top level while the C++ compile takes every thread it is given. Keep the default
+# loop unrolling, because a higher --unroll-count multiplies the C++ of the RTL loops and of
+# the testbenches.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
 ]
+
+# Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
+# testbenches an order of magnitude slower
+COMPILE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Map RTL files to their units by name
 UNITS = [
@@ -170,27 +174,38 @@ def plusargs(test):
     return []
 
 
-def build(key, build_dir, threads):
+def build_paths(key, build_dir):
     flist, top = key
     name = os.path.splitext(os.path.basename(flist))[0]
-    out_dir = os.path.join(build_dir, "obj", name)
-    log_file = os.path.join(build_dir, "obj", f"{name}.log")
-    os.makedirs(out_dir, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist,
-               "-Mdir", out_dir, "-o", top, "-j", str(threads)]
+    return (os.path.join(build_dir, "obj", name), os.path.join(build_dir, "obj", f"{name}.log"))
+
+
+def build_step(key, build_dir, step, threads):
+    """Verilate a testbench, or compile its C++ on threads jobs, and log both steps in one file."""
+    flist, top = key
+    out_dir, log_file = build_paths(key, build_dir)
+    if step == "verilate":
+        shutil.rmtree(out_dir, ignore_errors=True)
+        os.makedirs(out_dir)
+        command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist,
+                   "-Mdir", out_dir, "-o", top, "-j", "1"]
+        mode = "w"
+    else:
+        command = ["make", "-C", out_dir, "-f", f"V{top}.mk", "-j", str(threads), *COMPILE_FLAGS]
+        mode = "a"
     start = time.time()
-    with open(log_file, "w") as handle:
+    with open(log_file, mode) as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         proc = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     executable = os.path.join(out_dir, top)
-    ok = proc.returncode == 0 and os.path.exists(executable)
+    ok = proc.returncode == 0 and (step == "verilate" or os.path.exists(executable))
     reason = ""
     if not ok:
         with open(log_file) as handle:
-            errors = [line.rstrip() for line in handle if line.startswith("%Error")]
+            errors = [line.rstrip() for line in handle if line.startswith(("%Error", "make: ***"))]
         reason = errors[0] if errors else f"exit {proc.returncode}"
-    return key, ok, executable, log_file, reason, time.time() - start
+    return ok, executable, reason, time.time() - start
 
 
 def run(entry, executable, build_dir, timeout):
@@ -228,21 +243,22 @@ def skip_test(name, patterns):
 def schedule(keys, build_dir, jobs, threads, timeout, problems):
     """Build and run on jobs processor slots, each run as soon as its testbench is built.
 
-    A build takes threads slots and a run one. Builds go first, in order, and a run fills
-    the slots that the next build cannot use yet. A run passes a waiting build only while
-    another build is in progress, whose end frees enough slots for the waiting one.
+    Verilating a testbench and running a test take one slot each. Compiling a testbench takes
+    up to threads of the free slots, so it never waits for slots that runs hold. A compile goes
+    first, then a verilation, then a run.
     """
     threads = min(threads, jobs)
     condition = threading.Condition()
-    state = {"free": jobs, "open": 0, "order": 0, "building": 0}
+    state = {"free": jobs, "open": 0, "order": 0}
+    rank = {"compile": 0, "verilate": 1, "run": 2}
     pending = []
     runs = []
 
-    def put(priority, task):
+    def put(task):
         with condition:
             state["open"] += 1
             state["order"] += 1
-            pending.append((priority, state["order"], task))
+            pending.append((rank[task[0]], state["order"], task))
             condition.notify_all()
 
     def take():
@@ -250,26 +266,17 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             while True:
                 if state["open"] == 0:
                     return None, 0
-                if pending:
+                if pending and state["free"] >= 1:
                     pending.sort(key=lambda item: item[:2])
-                    head = pending[0]
-                    slots = threads if head[2][0] == "build" else 1
-                    if state["free"] < slots:
-                        head = None
-                        if state["building"] and state["free"] >= 1:
-                            head = next((item for item in pending if item[2][0] == "run"), None)
-                            slots = 1
-                    if head is not None:
-                        pending.remove(head)
-                        state["free"] -= slots
-                        state["building"] += head[2][0] == "build"
-                        return head[2], slots
+                    head = pending.pop(0)
+                    slots = min(threads, state["free"]) if head[2][0] == "compile" else 1
+                    state["free"] -= slots
+                    return head[2], slots
                 condition.wait()
 
-    def done(task, slots):
+    def done(slots):
         with condition:
             state["free"] += slots
-            state["building"] -= task[0] == "build"
             state["open"] -= 1
             condition.notify_all()
 
@@ -279,24 +286,31 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             if task is None:
                 return
             try:
-                work(task)
+                work(task, slots)
             except Exception as error:  # noqa: BLE001
                 with condition:
                     problems.append(f"{task[0]} {task[1]}: {error!r}")
-            done(task, slots)
+            done(slots)
 
-    def work(task):
-        if task[0] == "build":
-            key = task[1]
-            key, ok, executable, _, reason, seconds = build(key, build_dir, threads)
-            log(f"{'BUILT' if ok else 'NOT BUILT'} {key[1]} from {key[0]} ({seconds:.0f} s)"
-                + ("" if ok else f": {reason}"))
+    def fail_build(key, reason):
+        log(f"NOT BUILT {key[1]} from {key[0]}: {reason}")
+        with condition:
             for entry in keys[key]:
-                if ok:
-                    put(1, ("run", entry, executable))
-                else:
-                    with condition:
-                        problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
+                problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
+
+    def work(task, slots):
+        if task[0] in ("verilate", "compile"):
+            key = task[1]
+            ok, executable, reason, seconds = build_step(key, build_dir, task[0], slots)
+            if not ok:
+                fail_build(key, reason)
+            elif task[0] == "verilate":
+                log(f"VERILATED {key[1]} from {key[0]} ({seconds:.0f} s)")
+                put(("compile", key))
+            else:
+                log(f"BUILT {key[1]} from {key[0]} ({seconds:.0f} s on {slots} jobs)")
+                for entry in keys[key]:
+                    put(("run", entry, executable))
         else:
             result = run(task[1], task[2], build_dir, timeout)
             entry, passed, code, _, _, log_file, seconds = result
@@ -305,12 +319,12 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             log(f"{'PASS' if passed else 'FAIL'} {entry[0]} seed {entry[1]} ({seconds:.0f} s)"
                 + ("" if passed else f": exit {code}, log {log_file}"))
 
-    # Build the testbenches with the most runs first, since the top level builds longest
+    # Verilate the testbenches with the most runs first, since the top level builds longest
     order = sorted(keys, key=lambda k: -len(keys[k]))
     log(f"coverage: {len(order)} testbenches and {sum(len(g) for g in keys.values())} runs "
-        f"on {jobs} jobs, {threads} threads a build")
+        f"on {jobs} jobs, up to {threads} jobs a compile")
     for key in order:
-        put(0, ("build", key))
+        put(("verilate", key))
     workers = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in workers:
         thread.start()
@@ -482,7 +496,7 @@ def main():
                                                         "coverage"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="builds and runs at once")
-    parser.add_argument("--threads", type=int, default=2, help="threads of one build")
+    parser.add_argument("--threads", type=int, default=2, help="most jobs of one C++ compile")
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--skip", default="", help="comma-separated test names or prefixes ending in *")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SIM_TIMEOUT", "3600")))
@@ -736,7 +750,7 @@ def main():
     if not args.report_only:
         peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1024
         report.append(f"Wall time: {time.time() - started:.0f} s on {args.jobs} jobs, "
-                      f"{args.threads} threads a build, largest process {peak:.0f} MB")
+                      f"up to {min(args.threads, args.jobs)} jobs a compile, largest process {peak:.0f} MB")
     report.append("")
     report.append(table(file_rows, ["unit", "file", "lines", "%", "branches", "%", "target"]))
     report.append("")

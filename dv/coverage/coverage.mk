@@ -2,8 +2,8 @@
 
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 
-# Compile each testbench on 4 of the JOBS processor slots, or on all of them when there are
-# fewer, so that two builds share 8 cores
+# Compile the C++ of each testbench on up to 4 of the JOBS processor slots, so that two
+# compiles share 8 cores. A compile takes the free slots it finds, and verilation takes one.
 COVERAGE_THREADS ?= 4
 
 # Leave out the 2,000-block throughput runs, which take about an hour each in Verilator, and
