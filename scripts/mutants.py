@@ -311,18 +311,27 @@ def run(args):
 
 
 def equiv(args):
-    rows = {r["id"]: r for r in read_rows(args.table)}
-    proofs = read_notes(args.equivalent)
+    # Pair each table with its list of proofs, the FEC's list by default
+    lists = args.equivalent or [EQUIVALENT]
+    if len(lists) != len(args.table):
+        raise SystemExit("equiv: give one --equivalent for each --table, or one table and none")
+    rows = {}
+    proofs = {}
+    for table, listed in zip(args.table, lists):
+        rows.update({r["id"]: r for r in read_rows(table)})
+        proofs.update(read_notes(listed))
     if args.ids:
         proofs = {ident: proofs[ident] for ident in args.ids.split(",")}
     build = os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")), "equiv")
+    os.makedirs(build, exist_ok=True)
     passed = failed = 0
+
+    # Lay out the real RTL as gold and the mutated copy as gate for every proof
+    ready = []
     for ident, proof in sorted(proofs.items()):
         source = os.path.join(ROOT, proof)
         work = os.path.join(build, ident)
         print(f"equiv: {ident} {proof}", flush=True)
-
-        # Lay out the real RTL as gold and the mutated copy as gate
         if os.path.exists(work):
             shutil.rmtree(work)
         for side in ("gold", "gate"):
@@ -341,29 +350,51 @@ def equiv(args):
         for name in os.listdir(os.path.dirname(source)):
             if name.endswith((".eqy", ".sby", ".sv", ".v")):
                 shutil.copy(os.path.join(os.path.dirname(source), name), work)
+        ready.append((ident, os.path.basename(proof)))
 
-        # Run the proof, and count only a pass
-        name = os.path.basename(proof)
+    # Run every proof under one make, so that the partitions of all proofs share the job
+    # slots and the single-threaded steps of one proof overlap the partitions of another.
+    # The proof with the most logic starts first.
+    order = sorted(ready, key=lambda item: -sum(os.path.getsize(os.path.join(build, item[0], "gold", "rtl", f))
+                                                 for f in proof_sources(os.path.join(build, item[0], item[1]))))
+    makefile = os.path.join(build, "proofs.mk")
+    with open(makefile, "w") as handle:
+        handle.write(".PHONY: all " + " ".join(ident for ident, _ in order) + "\n")
+        handle.write("all: " + " ".join(ident for ident, _ in order) + "\n")
+        for ident, name in order:
+            command = f"eqy -f {name}" if name.endswith(".eqy") else f"sby -f {name}"
+            handle.write(f"{ident}:\n\t@echo 'equiv: {ident} started'\n"
+                         f"\t+@cd {ident} && {{ {command} > proof.log 2>&1; echo $$? > proof.rc; }}\n"
+                         f"\t@echo 'equiv: {ident} ended'\n")
+    if order:
+        subprocess.run(["make", "--no-print-directory", "-j", str(args.jobs), "-C", build, "-f", makefile],
+                       check=False)
+
+    # Count only a pass
+    for ident, name in order:
+        work = os.path.join(build, ident)
         stem = os.path.splitext(name)[0]
-        if name.endswith(".eqy"):
-            command = ["eqy", "-f", "-j", str(args.jobs), name]
-        else:
-            command = ["sby", "-f", name]
-        with open(os.path.join(work, "proof.log"), "w") as log:
-            proc = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT)
+        rc_file = os.path.join(work, "proof.rc")
+        code = open(rc_file).read().strip() if os.path.exists(rc_file) else "none"
         result = "UNDECIDED"
         for status in ("PASS", "FAIL"):
             if os.path.exists(os.path.join(work, stem, status)):
                 result = status
-        if result == "PASS" and proc.returncode == 0:
+        if result == "PASS" and code == "0":
             print(f"{ident} PROVED")
             passed += 1
         else:
             print(f"{ident} {'NOT_EQUIVALENT' if result == 'FAIL' else 'UNDECIDED'} "
-                  f"see {work}/proof.log")
+                  f"(exit {code}), see {work}/proof.log")
             failed += 1
     print(f"equiv: {passed} of {len(proofs)} proofs pass, {failed} fail")
     return 1 if failed else 0
+
+
+def proof_sources(path):
+    """RTL files that a proof script reads from its gold copy."""
+    text = open(path).read()
+    return sorted(set(re.findall(r"gold/rtl/([\w/]+\.v)", text)))
 
 
 def check_lines(args):
@@ -442,8 +473,10 @@ def main():
     r.add_argument("--bugs", action="append",
                    help="table of deliberate test bugs, each run against its test; may repeat")
     e = sub.add_parser("equiv")
-    e.add_argument("--table", required=True)
-    e.add_argument("--equivalent", default=EQUIVALENT)
+    e.add_argument("--table", action="append", required=True, help="mutant table; may repeat")
+    e.add_argument("--equivalent", action="append",
+                   help="list of the table's proofs, one for each --table (dv/mutants/equivalent.txt "
+                        "for a single table if omitted)")
     e.add_argument("--ids", help="comma-separated ids, all listed ones if omitted")
     e.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     c = sub.add_parser("check-lines", help="fail on a row whose line does not hold its old text")
