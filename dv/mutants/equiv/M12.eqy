@@ -5,12 +5,16 @@ read_slang -I gold/rtl/include gold/rtl/imt_out.v imt_out_contract.sv --top imt_
 prep -top imt_out_contract
 setattr -set init 2'b00 w:slot_written
 setattr -set init 64'h0000000000000000 w:u_out.chk_status_q
+# Drop the names that only repeat another net, the unit's ports among them
+opt_clean -purge
 
 [gate]
 read_slang -I gate/rtl/include gate/rtl/imt_out.v imt_out_contract.sv --top imt_out_contract
 prep -top imt_out_contract
 setattr -set init 2'b00 w:slot_written
 setattr -set init 64'hffffffffffffffff w:u_out.chk_status_q
+# Drop the names that only repeat another net, the unit's ports among them
+opt_clean -purge
 
 # Keep the status, the written flags and the filtered release in one
 # partition, started from reset, so the proof sees which slots hold a status.

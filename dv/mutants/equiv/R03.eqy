@@ -7,10 +7,14 @@
 [gold]
 read_slang -I gold/rtl/include gold/rtl/imt_crx_fir_sym.v --top imt_crx_fir_sym
 prep -top imt_crx_fir_sym
+# Drop the names that only repeat another net, the operand buses among them
+opt_clean -purge
 
 [gate]
 read_slang -I gate/rtl/include gate/rtl/imt_crx_fir_sym.v --top imt_crx_fir_sym
 prep -top imt_crx_fir_sym
+# Drop the names that only repeat another net, the operand buses among them
+opt_clean -purge
 
 # Leave the selects unmatched, so that the partition reaches the symbol register
 [match imt_crx_fir_sym]
