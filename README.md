@@ -113,7 +113,12 @@ and a closing `N passed, N failed` line. Tests listed in
 in one, formal, equiv and mutants in the other, so that either lane fills the
 processors that the other leaves idle. Every parallel step takes `JOBS`
 processors, which is what `nproc` gives, so it follows `taskset` and the
-machine. Each output line is marked with its step, each step ends with a
+machine. `make equiv` runs all mutant proofs under one make whose job slots
+the partitions of every proof share. `make coverage` verilates each
+testbench on one slot and compiles it on the free slots, and it runs the
+receiver runs named in `dv/coverage/crx_runs.list` in place of the
+receiver's tests of the regression list. Its report gives, for each run, the
+points that no other run hits. Each output line is marked with its step, each step ends with a
 `ci-time:` line of its wall and processor seconds, and a table of all steps
 and the total wall time closes the run.
 
