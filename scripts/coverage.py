@@ -17,15 +17,19 @@ from run_tests import read_known, read_list  # noqa: E402
 
 TARGET = 90.0
 
-# Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
-# testbenches an order of magnitude slower. Keep the default loop unrolling, because a
-# higher --unroll-count multiplies the C++ of the RTL loops and of the testbenches.
+# Verilate and compile in two steps, because the front end runs on one thread for minutes
+# on the top level while the C++ compile takes every thread it is given. Keep the default
+# loop unrolling, because a higher --unroll-count multiplies the C++ of the RTL loops and of
+# the testbenches.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TIMESCALEMOD",
 ]
+
+# Compile the model at -O1, because -Os takes hours on the SISO lane code and -O0 runs the
+# testbenches an order of magnitude slower
+COMPILE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Map RTL files to their units by name
 UNITS = [
@@ -40,7 +44,20 @@ UNITS = [
     ("top", "rtl/imt_top"),
     ("lib", "rtl/lib/"),
     ("macros", "rtl/macros/"),
+    ("crx_in", "rtl/imt_crx_in"),
+    ("crx_fir", "rtl/imt_crx_fir"),
+    ("crx_nco", "rtl/imt_crx_nco"),
+    ("crx_bps", "rtl/imt_crx_bps"),
+    ("crx_pilot", "rtl/imt_crx_pilot"),
+    ("crx_acq", "rtl/imt_crx_acq"),
+    ("crx_adapt", "rtl/imt_crx_adapt"),
+    ("crx_demap", "rtl/imt_crx_demap"),
+    ("crx_regs", "rtl/imt_crx_regs"),
+    ("crx_top", "rtl/imt_crx_top"),
 ]
+
+# Tests that drive a whole block at its ports, as opposed to one unit
+TOP_TESTS = re.compile(r"^(top|crx_top|crx_system)")
 
 
 def unit_of(path):
@@ -157,27 +174,38 @@ def plusargs(test):
     return []
 
 
-def build(key, build_dir, threads):
+def build_paths(key, build_dir):
     flist, top = key
     name = os.path.splitext(os.path.basename(flist))[0]
-    out_dir = os.path.join(build_dir, "obj", name)
-    log_file = os.path.join(build_dir, "obj", f"{name}.log")
-    os.makedirs(out_dir, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist,
-               "-Mdir", out_dir, "-o", top, "-j", str(threads)]
+    return (os.path.join(build_dir, "obj", name), os.path.join(build_dir, "obj", f"{name}.log"))
+
+
+def build_step(key, build_dir, step, threads):
+    """Verilate a testbench, or compile its C++ on threads jobs, and log both steps in one file."""
+    flist, top = key
+    out_dir, log_file = build_paths(key, build_dir)
+    if step == "verilate":
+        shutil.rmtree(out_dir, ignore_errors=True)
+        os.makedirs(out_dir)
+        command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", flist,
+                   "-Mdir", out_dir, "-o", top, "-j", "1"]
+        mode = "w"
+    else:
+        command = ["make", "-C", out_dir, "-f", f"V{top}.mk", "-j", str(threads), *COMPILE_FLAGS]
+        mode = "a"
     start = time.time()
-    with open(log_file, "w") as handle:
+    with open(log_file, mode) as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         proc = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     executable = os.path.join(out_dir, top)
-    ok = proc.returncode == 0 and os.path.exists(executable)
+    ok = proc.returncode == 0 and (step == "verilate" or os.path.exists(executable))
     reason = ""
     if not ok:
         with open(log_file) as handle:
-            errors = [line.rstrip() for line in handle if line.startswith("%Error")]
+            errors = [line.rstrip() for line in handle if line.startswith(("%Error", "make: ***"))]
         reason = errors[0] if errors else f"exit {proc.returncode}"
-    return key, ok, executable, log_file, reason, time.time() - start
+    return ok, executable, reason, time.time() - start
 
 
 def run(entry, executable, build_dir, timeout):
@@ -215,21 +243,22 @@ def skip_test(name, patterns):
 def schedule(keys, build_dir, jobs, threads, timeout, problems):
     """Build and run on jobs processor slots, each run as soon as its testbench is built.
 
-    A build takes threads slots and a run one. Builds go first, in order, and a run fills
-    the slots that the next build cannot use yet. A run passes a waiting build only while
-    another build is in progress, whose end frees enough slots for the waiting one.
+    Verilating a testbench and running a test take one slot each. Compiling a testbench takes
+    up to threads of the free slots, so it never waits for slots that runs hold. A compile goes
+    first, then a verilation, then a run.
     """
     threads = min(threads, jobs)
     condition = threading.Condition()
-    state = {"free": jobs, "open": 0, "order": 0, "building": 0}
+    state = {"free": jobs, "open": 0, "order": 0}
+    rank = {"compile": 0, "verilate": 1, "run": 2}
     pending = []
     runs = []
 
-    def put(priority, task):
+    def put(task):
         with condition:
             state["open"] += 1
             state["order"] += 1
-            pending.append((priority, state["order"], task))
+            pending.append((rank[task[0]], state["order"], task))
             condition.notify_all()
 
     def take():
@@ -237,26 +266,17 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             while True:
                 if state["open"] == 0:
                     return None, 0
-                if pending:
+                if pending and state["free"] >= 1:
                     pending.sort(key=lambda item: item[:2])
-                    head = pending[0]
-                    slots = threads if head[2][0] == "build" else 1
-                    if state["free"] < slots:
-                        head = None
-                        if state["building"] and state["free"] >= 1:
-                            head = next((item for item in pending if item[2][0] == "run"), None)
-                            slots = 1
-                    if head is not None:
-                        pending.remove(head)
-                        state["free"] -= slots
-                        state["building"] += head[2][0] == "build"
-                        return head[2], slots
+                    head = pending.pop(0)
+                    slots = min(threads, state["free"]) if head[2][0] == "compile" else 1
+                    state["free"] -= slots
+                    return head[2], slots
                 condition.wait()
 
-    def done(task, slots):
+    def done(slots):
         with condition:
             state["free"] += slots
-            state["building"] -= task[0] == "build"
             state["open"] -= 1
             condition.notify_all()
 
@@ -266,24 +286,31 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             if task is None:
                 return
             try:
-                work(task)
+                work(task, slots)
             except Exception as error:  # noqa: BLE001
                 with condition:
                     problems.append(f"{task[0]} {task[1]}: {error!r}")
-            done(task, slots)
+            done(slots)
 
-    def work(task):
-        if task[0] == "build":
-            key = task[1]
-            key, ok, executable, _, reason, seconds = build(key, build_dir, threads)
-            log(f"{'BUILT' if ok else 'NOT BUILT'} {key[1]} from {key[0]} ({seconds:.0f} s)"
-                + ("" if ok else f": {reason}"))
+    def fail_build(key, reason):
+        log(f"NOT BUILT {key[1]} from {key[0]}: {reason}")
+        with condition:
             for entry in keys[key]:
-                if ok:
-                    put(1, ("run", entry, executable))
-                else:
-                    with condition:
-                        problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
+                problems.append(f"{entry[0]} seed {entry[1]}: testbench {key[1]} did not build ({reason})")
+
+    def work(task, slots):
+        if task[0] in ("verilate", "compile"):
+            key = task[1]
+            ok, executable, reason, seconds = build_step(key, build_dir, task[0], slots)
+            if not ok:
+                fail_build(key, reason)
+            elif task[0] == "verilate":
+                log(f"VERILATED {key[1]} from {key[0]} ({seconds:.0f} s)")
+                put(("compile", key))
+            else:
+                log(f"BUILT {key[1]} from {key[0]} ({seconds:.0f} s on {slots} jobs)")
+                for entry in keys[key]:
+                    put(("run", entry, executable))
         else:
             result = run(task[1], task[2], build_dir, timeout)
             entry, passed, code, _, _, log_file, seconds = result
@@ -292,12 +319,12 @@ def schedule(keys, build_dir, jobs, threads, timeout, problems):
             log(f"{'PASS' if passed else 'FAIL'} {entry[0]} seed {entry[1]} ({seconds:.0f} s)"
                 + ("" if passed else f": exit {code}, log {log_file}"))
 
-    # Build the testbenches with the most runs first, since the top level builds longest
+    # Verilate the testbenches with the most runs first, since the top level builds longest
     order = sorted(keys, key=lambda k: -len(keys[k]))
     log(f"coverage: {len(order)} testbenches and {sum(len(g) for g in keys.values())} runs "
-        f"on {jobs} jobs, {threads} threads a build")
+        f"on {jobs} jobs, up to {threads} jobs a compile")
     for key in order:
-        put(0, ("build", key))
+        put(("verilate", key))
     workers = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in workers:
         thread.start()
@@ -399,7 +426,15 @@ def ranges(numbers):
 def required_points(doc):
     """Cover points and the tests that require them, from the test plan table."""
     text = open(doc).read()
-    section = text.split("Cover points", 1)[1].split("\nRunning", 1)[0]
+    found = re.search(r"^Cover points\n[-=~^]{3,}\n", text, re.M)
+    if not found:
+        raise SystemExit(f"coverage: no section 'Cover points' in {doc}")
+    section = text[found.end():]
+
+    # End the section at the next heading, a title line underlined with punctuation
+    heading = re.search(r"^\S[^\n]*\n[-=~^]{3,}\n", section, re.M)
+    if heading:
+        section = section[:heading.start()]
     required = []
     rows = re.findall(r"\*\s+-\s+(.+?)\n\s+-\s+(.+?)\n", section)
     for points, tests in rows[1:]:
@@ -420,6 +455,24 @@ def required_points(doc):
     return required
 
 
+def contribution(hits, runs, required):
+    """Table of what each run adds: its points, those no other run hits, and its cover-point rows."""
+    seconds = {entry: time_taken for entry, _, _, _, _, _, time_taken in runs}
+    counts = {}
+    for points in hits.values():
+        for ident in points:
+            counts[ident] = counts.get(ident, 0) + 1
+    rows = []
+    for entry, points in sorted(hits.items(), key=lambda item: -seconds.get(item[0], 0)):
+        alone = sum(1 for ident in points if counts[ident] == 1)
+        plan = sum(1 for _, _, tests in required if entry[0] in tests)
+        rows.append([entry[0], entry[1], f"{seconds.get(entry, 0):.0f}", len(points), alone, plan])
+    text = ["Line and branch points of each merged run, the points that no other run hits, and the "
+            "cover-point rows of the test plans that name its test"]
+    text.append(table(rows, ["test", "seed", "run s", "points", "only here", "plan rows"]))
+    return "\n".join(text)
+
+
 def table(rows, header):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     lines = ["  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)).rstrip()]
@@ -432,13 +485,18 @@ def table(rows, header):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
+    parser.add_argument("--add-list", action="append", default=[],
+                        help="further runs in the format of the test list, never left out by --skip; may repeat")
+    parser.add_argument("--plan", action="append", default=[],
+                        help="test plan whose 'Cover points' table is required; may repeat "
+                             "(doc/verification.rst if none is given)")
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.list"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     parser.add_argument("--build", default=os.path.join(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")),
                                                         "coverage"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
                         help="builds and runs at once")
-    parser.add_argument("--threads", type=int, default=2, help="threads of one build")
+    parser.add_argument("--threads", type=int, default=2, help="most jobs of one C++ compile")
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--skip", default="", help="comma-separated test names or prefixes ending in *")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SIM_TIMEOUT", "3600")))
@@ -454,14 +512,27 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     known = read_known(args.known)
     entries = read_list(args.list)
-    listed = {entry[0] for entry in entries}
+    added = []
+    for path in args.add_list:
+        added += read_list(path)
+    listed = {entry[0] for entry in entries + added}
     if args.only:
         entries = [e for e in entries if e[0] in args.only.split(",")]
-    skipped = sorted({e[0] for e in entries if skip_test(e[0], args.skip)})
-    skipped_entries = [e for e in entries if e[0] in skipped]
+        added = [e for e in added if e[0] in args.only.split(",")]
+    # Leave out the runs that match --skip, and take a further list's runs of a test in their place
+    added_names = {entry[0] for entry in added}
+    left_out = [e for e in entries if skip_test(e[0], args.skip)]
+    entries = [e for e in entries if not skip_test(e[0], args.skip)]
+    skipped_entries = [e for e in left_out if e[0] not in added_names]
+    skipped = sorted({e[0] for e in skipped_entries})
     if skipped:
         log("coverage: leaving out " + ", ".join(skipped) + f", whose cover points come from {args.test_logs}")
-        entries = [e for e in entries if e[0] not in skipped]
+    if added:
+        log(f"coverage: {len(added)} runs from {', '.join(args.add_list)}: "
+            + ", ".join(sorted(added_names)))
+    for entry in added:
+        if entry not in entries:
+            entries.append(entry)
     if not entries:
         log("coverage: no tests selected")
         return 1
@@ -522,8 +593,12 @@ def main():
     points = {}
     read_points(merged, points, exclusions)
     by_source = {"unit": {}, "top": {}}
+    hits = {}
     for entry, data in data_files:
-        read_points(data, by_source["top" if entry[0].startswith("top") else "unit"], exclusions)
+        read_points(data, by_source["top" if TOP_TESTS.match(entry[0]) else "unit"], exclusions)
+        own = {}
+        read_points(data, own, exclusions)
+        hits[entry] = {ident for ident, (count, _) in own.items() if count > 0}
     merged_files = figures(points)
     source_files = {name: figures(p) for name, p in by_source.items()}
 
@@ -613,10 +688,12 @@ def main():
         for name, count in covers.items():
             cover_totals[name] = cover_totals.get(name, 0) + count
             counts[name] = max(counts.get(name, 0), count)
-    top_ran = any(entry[0].startswith("top") for entry, passed, *_ in runs if passed)
+    top_ran = any(TOP_TESTS.match(entry[0]) for entry, passed, *_ in runs if passed)
 
     # Take the cover points of the tests left out from their runs in make test, which must have passed
-    required = required_points(os.path.join(ROOT, "doc", "verification.rst"))
+    required = []
+    for plan in args.plan or [os.path.join(ROOT, "doc", "verification.rst")]:
+        required += required_points(plan)
     planned = {test for _, _, tests in required for test in tests}
     from_logs = set()
     for test, seed, *_ in skipped_entries:
@@ -673,7 +750,7 @@ def main():
     if not args.report_only:
         peak = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 1024
         report.append(f"Wall time: {time.time() - started:.0f} s on {args.jobs} jobs, "
-                      f"{args.threads} threads a build, largest process {peak:.0f} MB")
+                      f"up to {min(args.threads, args.jobs)} jobs a compile, largest process {peak:.0f} MB")
     report.append("")
     report.append(table(file_rows, ["unit", "file", "lines", "%", "branches", "%", "target"]))
     report.append("")
@@ -687,6 +764,8 @@ def main():
         report.append("All cover points, summed over the passing top-level runs")
         report.append(table([[name, count] for name, count in sorted(cover_totals.items())], ["point", "count"]))
         report.append("")
+    report.append(contribution(hits, runs, required))
+    report.append("")
     report.append("Uncovered lines and branch arms (annotated sources in " + annotated + ")")
     report.extend(missed)
     report.append("")
