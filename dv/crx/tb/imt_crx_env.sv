@@ -81,7 +81,7 @@ class imt_crx_env;
     drv = new(vif);
     if (twin_vif != null) twin_drv = new(twin_vif);
     sb = new("scoreboard", model, ch);
-    cov = new();
+    cov = new(model);
     pin_low[PRESET] = 1;
     pin_low[DATAPATH] = 1;
     sb.set_noise(chan_cfg.esn0_cdb / 100.0, chan_cfg.noise_on);
@@ -245,6 +245,7 @@ class imt_crx_env;
 
     r = apb.observe(cycle);
     if (r != null) begin
+      cov.sample_access(r.write, r.address, r.error);
       if (cycle == run_start[PRESET]) begin
         first_cycle_accesses[PRESET]++;
         cov.hit("access_first_cycle_after_presetn");
@@ -331,6 +332,7 @@ class imt_crx_env;
       word = to_push.pop_front();
       void'(push_cycle.pop_front());
       model.push_word(word.x, word.y);
+      cov.sample_push();
       pushed++;
     end
   endfunction
