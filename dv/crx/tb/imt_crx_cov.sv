@@ -154,8 +154,13 @@ class imt_crx_cov;
   // Completed APB access, with the response the model expects
   function void sample_access(bit write, bit [11:0] address, bit error);
     bit [11:0] word_address;
-    if (!error) return;
     word_address = {address[11:2], 2'b00};
+
+    // Note a setting write at the word where it commits
+    if (write && !error && model != null && word_address != CRX_REG_CMD &&
+        word_address != CRX_REG_TAP_INDEX && word_address < CRX_REG_STATUS)
+      note_register(REG_SETTING, CRX_COMMIT_WORDS * ((model.words_pushed + CRX_COMMIT_WORDS - 1) / CRX_COMMIT_WORDS));
+    if (!error) return;
     if (!write) hit("pslverr.read_unmapped");
     else if (model != null && !model.regs_unit.address_known(address)) hit("pslverr.write_unmapped");
     else if (word_address == CRX_REG_CMD) hit("pslverr.tap_load_unfrozen");
@@ -166,17 +171,6 @@ class imt_crx_cov;
 
   function void note_register(int kind, int word);
     register_words[kind].push_back(word);
-  endfunction
-
-  // Settings that change behaviour, compared at each commit
-  static function bit settings_differ(const ref crx_cfg_t a, const ref crx_cfg_t b);
-    if (a.los_thresh != b.los_thresh || a.sat_limit != b.sat_limit || a.freq_init != b.freq_init) return 1;
-    if (a.freq_gain != b.freq_gain || a.slope_gain != b.slope_gain || a.fd_thresh != b.fd_thresh) return 1;
-    if (a.bps_limit != b.bps_limit || a.lane_margin != b.lane_margin || a.slip_confirm != b.slip_confirm) return 1;
-    if (a.loss_limit != b.loss_limit || a.cma_words != b.cma_words || a.sync_timeout != b.sync_timeout) return 1;
-    if (a.acq_timeout != b.acq_timeout || a.mu_cma != b.mu_cma || a.mu_dd != b.mu_dd) return 1;
-    if (a.u_log2 != b.u_log2 || a.cma_radius != b.cma_radius || a.llr_gain != b.llr_gain) return 1;
-    return a.prior != b.prior;
   endfunction
 
   // Called after every word pushed into the model
@@ -201,12 +195,11 @@ class imt_crx_cov;
     acq_before = model.acq_unit.state;
   endfunction
 
-  // Register events by the committed settings, which change only at a commit word
+  // Commands and modes by the committed settings, which change only at a commit word
   function void sample_commit();
     crx_cfg_t now;
     now = model.regs_unit.committed;
     if (committed_valid) begin
-      if (settings_differ(now, committed_before)) note_register(REG_SETTING, model.words_pushed);
       if (now.restart && !committed_before.restart) note_register(REG_RESTART, model.words_pushed);
       if (now.hold_cma != committed_before.hold_cma) note_register(REG_HOLD, model.words_pushed);
       if (now.freeze != committed_before.freeze) note_register(REG_FREEZE, model.words_pushed);
