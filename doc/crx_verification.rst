@@ -323,7 +323,8 @@ read and crosses the SNR band (below 14, 14 to 18, 18 to 24 dB, above) with
 the acquisition state. The same bins are printed as named cover points at
 the end of each run, because one simulator reports no covergroup figures.
 The checker adds cover properties for locked, unlocked and partly erased
-output words.
+output words. The cover points that ``make coverage`` requires are in the
+section "Cover points" below.
 
 Tests
 -----
@@ -432,6 +433,149 @@ it.
      - The same on the reference channel (random state, DGD 30 ps, 200 kHz,
        200 MHz) at 15 dB
      - 200 blocks; long run
+
+Counted events
+--------------
+
+The testbench samples the reference model after every word it pushes, and
+counts an event at each release of the pilot unit. The points therefore name
+the rules of the receiver chapters, never signals of the RTL. The APB
+responses give the pslverr kinds, and the environment counts the resets and
+the per-word bins of ``word_cg`` and ``mode_cg``. Each top-level test prints
+every point it hit as ``cover NAME: COUNT`` when it ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Counted when
+   * - acq_state.S
+     - A word is released in state S (cma, lane, sync, locked)
+   * - acq_transition.A_B
+     - The state changes from A to B at a release
+   * - acq_rule.R
+     - The rule R of the chapter "Acquisition control" decides a release:
+       restart, acq_timeout, singularity, sync_timeout, lane_fail (a lane
+       search without a result), freq_reload
+   * - lock_gain, lock_loss.R
+     - Lock is gained, or lost by the rule R: restart, hold, los or limit
+       (the loss limit), taken in the order of that chapter
+   * - slip_confirmed.cN, slip_unconfirmed.cN
+     - A release carries a confirmed slip, or an unconfirmed pilot
+       disagreement, while SLIP_CONFIRM is N
+   * - pol.straight, pol.swapped, pol.singularity
+     - A sync without or with the polarization swap, or a release with
+       both outputs on one polynomial
+   * - pilot_lane.P.delayD, pilot_lane.P.next_word, pilot_lane.same, pilot_lane.differ
+     - At a sync, output P (x or y) is delayed by D whole symbols, its
+       aligned pilot lies in the next word, and the lanes found for the
+       two outputs are equal or differ
+   * - los.S
+     - A word flagged for loss of signal is released in state S
+   * - mode.hold_cma, mode.hold_cma_entered, mode.freeze_locked, mode.freeze_unlocked
+     - A release with HOLD_CMA in force in CMA or leaving another state,
+       or with FREEZE in force, locked or not
+   * - tap_load.applied
+     - A TAP_LOAD command commits
+   * - pslverr.K
+     - An access ends with pslverr: read_unmapped, write_unmapped,
+       write_read_only, tap_index_range or tap_load_unfrozen
+   * - erase.K
+     - A released word is erased: unlocked (whole word while not LOCKED),
+       los, saturation, outlier (BPS metric above its limit),
+       previous_word (the whole-word erasure of the previous word reaching
+       a word through the output delay), region_slip and region_disagree (a
+       partly erased word beside a confirmed slip or a disagreement);
+       erase.none_locked is a locked word with no erasure
+   * - reg_cross.K.E.L
+     - A register event K, with E and L seen within 16 words on either
+       side of it. K is a setting write at its commit word, a committed
+       restart, a change of HOLD_CMA or FREEZE, a committed tap_load, or a
+       refused write. E is slip, disagree or quiet, L is loss or held
+   * - counter saturation
+     - Not printed. The 32-bit counters cannot saturate at the ports in a
+       run of any practical length, so the counter test of the
+       ``crx_regs`` unit testbench reaches it from a deposited count
+
+Cover points
+------------
+
+``make coverage`` runs the receiver's runs named in
+``dv/coverage/crx_runs.list`` and fails when a point below was hit fewer
+times than the number in parentheses by every seed of the test that requires
+it, or not at all where no number is given. A number is the count that the
+run of that list reached in the coverage build, for points that the test
+places itself. Points that a drawn scenario or channel reaches by chance
+require one hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Required by
+   * - acq_state.cma, acq_state.lane, acq_state.sync, acq_state.locked, acq_transition.cma_lane, acq_transition.lane_sync, acq_transition.sync_locked, lock_gain, erase.unlocked, erase.none_locked, pol.straight, pol.swapped, pilot_lane.same, pilot_lane.x.delay0, pilot_lane.y.delay0
+     - crx_top_step
+   * - slip_confirmed.c1 (12), slip_confirmed.c2 (12), slip_confirmed.c3 (12), erase.region_slip (12)
+     - crx_top_step
+   * - slip_unconfirmed.c1 (3), slip_unconfirmed.c2 (4), slip_unconfirmed.c3 (4), lock_loss.limit, acq_transition.locked_cma, erase.outlier, erase.region_disagree
+     - crx_top_sample_slip
+   * - los.cma, los.locked, lock_loss.los, erase.los, reg_cross.setting.disagree.loss
+     - crx_top_cross
+   * - tap_load.applied, mode.freeze_locked, pslverr.tap_load_unfrozen, reg_cross.tap_load.quiet.held, reg_cross.freeze.quiet.held
+     - crx_top_tap_load
+   * - reset_presetn_in_traffic, reset_crx_rst_n_in_traffic, access_first_cycle_after_presetn, word_first_cycle_after_crx_rst_n
+     - crx_top_resets
+   * - pilot_lane.differ, pilot_lane.y.delay1
+     - crx_top_acquire_principal
+   * - acq_rule.restart, acq_rule.freq_reload, reg_cross.restart.quiet.held, reg_cross.refused.quiet.held, reg_cross.refused.disagree.loss, reg_cross.setting.slip.loss, pslverr.write_unmapped, pslverr.write_read_only, pilot_lane.x.delay1, pilot_lane.y.next_word, erase.previous_word
+     - crx_top_random
+   * - pol.singularity, acq_rule.singularity, acq_transition.sync_cma
+     - crx_top_los_return
+
+The step test makes twelve slips at each SLIP_CONFIRM, and each slip erases
+a region. The sample slip runs count their disagreements up to the lock loss
+at the loss limit of 4, where confirmed slips count as well. The bins of
+``word_cg`` and ``mode_cg`` are printed too (``word_*`` and ``band*_mode*``)
+and none of them is required.
+
+Points no run reaches yet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No run of the list reaches the points below, so they are not required yet.
+Each is a known issue of the receiver until the test beside it hits it in
+the coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Test that is to reach it
+   * - acq_rule.acq_timeout, acq_rule.sync_timeout, acq_rule.lane_fail, acq_transition.sync_lane
+     - The acquisition tests at +500 and -500 MHz from reset, at a timeout
+       shorter than the acquisition. Today only the ``crx_pilot`` unit
+       testbench takes these rules
+   * - lock_loss.restart, lock_loss.hold, mode.hold_cma, mode.hold_cma_entered, mode.freeze_unlocked
+     - The register-event crossing test, with RESTART, HOLD_CMA and FREEZE
+       written while locked and released again
+   * - reg_cross.restart.slip.loss, reg_cross.hold.slip.loss, reg_cross.freeze.slip.loss, reg_cross.tap_load.slip.loss, reg_cross.refused.slip.loss
+     - The register-event crossing test. In ``crx_top_cross`` the loss of
+       signal arrives before the forced slip is confirmed, so the setting
+       write meets a disagreement there
+   * - pol.singularity in a directed test
+     - The singularity test. Today a singularity is met by chance on the
+       way to lock in ``crx_top_los_return`` seed 3
+   * - pilot_lane.x.delay2, pilot_lane.y.delay2, pilot_lane.x.next_word
+     - ``crx_top_acquire_principal`` at sampling phases (``+phase_msym``)
+       that part the outputs by two symbols, and with the pilot near lane 20
+   * - los.lane, los.sync, erase.saturation
+     - A drawn scenario or a directed case with a loss of signal during the
+       lane search or sync, and a saturation burst while locked
+   * - pslverr.read_unmapped, pslverr.tap_index_range
+     - A read of an unmapped address and a TAP_INDEX write above 35 at the
+       top level. The ``crx_regs`` unit testbench covers both rules
+   * - Counter saturation
+     - None at the ports (see above). The ``crx_regs`` run of the list
+       reaches it, and its arms count in the line and branch figures
 
 Results
 -------

@@ -21,7 +21,7 @@ COVERAGE_CRX_RUNS ?= dv/coverage/crx_runs.list
 COVERAGE_FULL_CRX_RUNS ?= $(COVERAGE_CRX_RUNS)
 
 # Test plans whose cover-point tables are required
-COVERAGE_PLANS ?= doc/verification.rst
+COVERAGE_PLANS ?= doc/verification.rst doc/crx_verification.rst
 
 COVERAGE_ARGS = --build $(COVERAGE_DIR) --jobs $(JOBS) --threads $(COVERAGE_THREADS) \
                 $(addprefix --plan ,$(COVERAGE_PLANS))
