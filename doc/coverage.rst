@@ -365,3 +365,119 @@ points. A number in parentheses after a point is the least count that the
 test must reach. A test with several seeds hits a point when any of its
 passing seeds does, and the report gives the largest count of its seeds. A
 test named there that is not in ``dv/tests.list`` fails the call.
+
+Receiver runs
+-------------
+
+The receiver's tests of ``dv/tests.list`` are left out of the set, because
+Verilator draws other channels from the same seeds than the simulator, so a
+receiver run in Verilator is a different test from the one in ``make
+test``. ``make coverage`` runs the list ``dv/coverage/crx_runs.list``
+instead, and requires the cover points of the chapter "Receiver
+verification plan", section "Cover points", from those runs.
+
+The list was chosen from 37 candidate runs in one Verilator build of
+``tb_crx_top``: every top-level receiver test of the regression but the
+gap and slip tests (which need a build with the twin receiver), more seeds
+of the random and loss-of-signal tests, and the step and sample-slip tests
+at SLIP_CONFIRM 1 and 3. Each passing run took 6 to 21 processor seconds,
+and 41 for the 58,544 words of ``crx_top_long``. Three failed:
+``crx_top_los_return`` seed 1 (a known issue of the receiver, in the
+README) and ``crx_top_random`` seeds 4 and 8, whose scenario does not
+randomize in Verilator. The list keeps the fewest runs that take
+every line, branch arm and cover point that any candidate takes, and
+prefers a directed test to a drawn one where both reach a point. No
+top-level run is shortened, because each one spends about 8,500 words on
+acquisition and then only the span its checks need. Two unit runs are
+added: the registers testbench, for the register write rules and counter
+saturation, and the pilot unit testbench, for the acquisition timeouts and
+the hold, which no top-level run reaches. The top-level runs alone reached
+88.4% of the lines and 88.5% of the branch arms of ``imt_crx_acq`` and
+82.3% of the branch arms of ``imt_crx_regs``.
+
+No receiver code is excluded.
+
+``make coverage JOBS=2 COVERAGE_SKIP='*' COVERAGE_PLANS=doc/crx_verification.rst``
+on commit 75f7670, pinned to 6 processors of the shared machine at a load
+average of 20 to 35, runs the receiver's list alone. It took 597 s of wall
+time and 661 processor seconds (640 user, 21 system), and no process passed
+903 MB. The builds took 287 s (``tb_crx_top``), 62 s (``tb_crx_regs``) and
+119 s (``tb_crx_pilot``), the 18 runs 1 to 26 s each. All 18 runs passed,
+every one of the 56 required receiver cover points was hit, and the call
+passed with these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines (%)
+     - Branches (%)
+     - Target
+   * - imt_crx_in
+     - 100.0
+     - 100.0
+     - met
+   * - imt_crx_fir
+     - 100.0
+     - 100.0
+     - met
+   * - imt_crx_nco
+     - 98.5
+     - 93.1
+     - met
+   * - imt_crx_bps
+     - 100.0
+     - 100.0
+     - met
+   * - imt_crx_pilot
+     - 100.0
+     - 99.4
+     - met
+   * - imt_crx_acq
+     - 100.0
+     - 92.3
+     - met
+   * - imt_crx_adapt
+     - 97.9
+     - 98.3
+     - met
+   * - imt_crx_demap
+     - 100.0
+     - 99.0
+     - met
+   * - imt_crx_regs
+     - 100.0
+     - 100.0
+     - met
+   * - All receiver files
+     - 99.4 (989 of 995)
+     - 97.9 (699 of 714)
+     - met
+
+The target is per unit, so two files below 90% do not miss it:
+``imt_crx_adapt_grad.v`` (88.2% of its lines) and ``imt_crx_nco_loop.v``
+(85.5% of its branch arms). The code not reached is listed below. All of it
+can be reached, and none of it is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Not reached because
+   * - Count saturation in ``imt_crx_acq.v`` (lines 85 and 86)
+     - The state and acquisition counts saturate after 65,535 releases in
+       one state or unlocked. No run of the list spends more than 24,384
+       words in CMA or 2,245 words locked
+   * - Clamps of ``imt_crx_adapt_bank.v``, ``imt_crx_adapt_grad.v`` and
+       ``imt_crx_nco_derot.v``, a TAP_LOAD of the code -2048
+     - No run drives an accumulator, a gradient or a derotated symbol to its
+       bound, or stages the most negative tap code
+   * - Noise estimate above its 16-bit range in ``imt_crx_demap_noise.v``
+     - No run drives the mean squared error beyond that range
+   * - ``imt_crx_nco_loop.v``: the frequency limits at FREQ_INIT and in the
+       loop, the gain ramp at its top, a zero shift and a reload that
+       changes target while pending
+     - No run of the list sets FREQ_INIT beyond the limit or drives the
+       loop to 1.05 GHz. The ``crx_nco`` unit testbench was not measured
+   * - Negation of the most negative symbol code in ``imt_crx_pilot.v``
+     - The phase search never releases that code in these runs
