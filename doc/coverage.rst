@@ -393,16 +393,19 @@ added: the registers testbench, for the register write rules and counter
 saturation, and the pilot unit testbench, for the acquisition timeouts and
 the hold, which no top-level run reaches. The top-level runs alone reached
 88.4% of the lines and 88.5% of the branch arms of ``imt_crx_acq`` and
-82.3% of the branch arms of ``imt_crx_regs``.
+79.0% of the branch arms of ``imt_crx_regs``.
 
 No receiver code is excluded.
 
 ``make coverage JOBS=2 COVERAGE_SKIP='*' COVERAGE_PLANS=doc/crx_verification.rst``
-on commit 75f7670, pinned to 6 processors of the shared machine at a load
-average of 20 to 35, runs the receiver's list alone. It took 597 s of wall
-time and 661 processor seconds (640 user, 21 system), and no process passed
-903 MB. The builds took 287 s (``tb_crx_top``), 62 s (``tb_crx_regs``) and
-119 s (``tb_crx_pilot``), the 18 runs 1 to 26 s each. All 18 runs passed,
+on commit dd1de2c, pinned to 6 processors of the shared machine at a load
+average of 20 to 35, runs the receiver's list alone. It took 662 s of wall
+time and 621 processor seconds (599 user, 22 system), and no process passed
+907 MB. The builds took 326 s (``tb_crx_top``), 98 s (``tb_crx_regs``) and
+127 s (``tb_crx_pilot``), the 18 runs up to 23 s each. The same call on
+commit 75f7670, before the register changes of review findings RX13 and
+RX14, took 597 s and 661 processor seconds with the same figures but for
+the six lines the register unit gained. All 18 runs passed,
 every one of the 56 required receiver cover points was hit, and the call
 passed with these figures.
 
@@ -450,7 +453,7 @@ passed with these figures.
      - 100.0
      - met
    * - All receiver files
-     - 99.4 (989 of 995)
+     - 99.4 (995 of 1,001)
      - 97.9 (699 of 714)
      - met
 
