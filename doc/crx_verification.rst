@@ -501,9 +501,9 @@ Cover points
 ------------
 
 ``make coverage`` runs the receiver's runs named in
-``dv/coverage/crx_runs.list`` and fails when a point below was hit fewer
-times than the number in parentheses by every seed of the test that requires
-it, or not at all where no number is given. A number is the count that the
+``dv/coverage/crx_runs.list``. It fails when no seed of the test that
+requires a point below hit it as often as the number in parentheses, or at
+all where no number is given. A number is the count that the
 run of that list reached in the coverage build, for points that the test
 places itself. Points that a drawn scenario or channel reaches by chance
 require one hit.
@@ -558,9 +558,9 @@ the coverage build.
      - The register-event crossing test, with RESTART, HOLD_CMA and FREEZE
        written while locked and released again
    * - reg_cross.restart.slip.loss, reg_cross.hold.slip.loss, reg_cross.freeze.slip.loss, reg_cross.tap_load.slip.loss, reg_cross.refused.slip.loss
-     - The register-event crossing test. In ``crx_top_cross`` the loss of
-       signal arrives before the forced slip is confirmed, so the setting
-       write meets a disagreement there
+     - The register-event crossing test. Around the setting write of
+       ``crx_top_cross`` the model counts a disagreement and a lock loss,
+       but no confirmed slip
    * - pol.singularity in a directed test
      - The singularity test. Today a singularity is met by chance on the
        way to lock in ``crx_top_los_return`` seed 3
