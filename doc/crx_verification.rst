@@ -527,14 +527,17 @@ require one hit.
      - crx_top_resets
    * - pilot_lane.differ, pilot_lane.y.delay1
      - crx_top_acquire_principal
-   * - acq_rule.restart, acq_rule.freq_reload, reg_cross.restart.quiet.held, reg_cross.refused.quiet.held, reg_cross.refused.disagree.loss, reg_cross.setting.slip.loss, pslverr.write_unmapped, pslverr.write_read_only, pilot_lane.x.delay1, pilot_lane.y.next_word, erase.previous_word
+   * - acq_rule.restart, acq_rule.freq_reload, reg_cross.restart.quiet.held, reg_cross.refused.quiet.held, reg_cross.refused.disagree.loss, reg_cross.setting.slip.loss, pslverr.write_unmapped, pslverr.write_read_only, pilot_lane.x.delay1, pilot_lane.y.next_word, erase.previous_word, erase.saturation, lock_loss.restart, acq_rule.lane_fail, los.lane, mode.freeze_unlocked
      - crx_top_random
    * - pol.singularity, acq_rule.singularity, acq_transition.sync_cma
      - crx_top_los_return
 
 The step test makes twelve slips at each SLIP_CONFIRM, and each slip erases
 a region. The sample slip runs count their disagreements up to the lock loss
-at the loss limit of 4, where confirmed slips count as well. The bins of
+at the loss limit of 4, where confirmed slips count as well. Two random
+runs write the PILOT register before word 0: seed 14 sets a lane margin of
+255 (``+pilot_reg=42ff``), which the drawn channel never passes, for lane
+failures, and seed 12 a margin of 0. The bins of
 ``word_cg`` and ``mode_cg`` are printed too (``word_*`` and ``band*_mode*``)
 and none of them is required.
 
@@ -550,13 +553,14 @@ the coverage build.
 
    * - Point
      - Test that is to reach it
-   * - acq_rule.acq_timeout, acq_rule.sync_timeout, acq_rule.lane_fail, acq_transition.sync_lane
+   * - acq_rule.acq_timeout, acq_rule.sync_timeout, acq_transition.sync_lane
      - The acquisition tests at +500 and -500 MHz from reset, at a timeout
        shorter than the acquisition. Today only the ``crx_pilot`` unit
        testbench takes these rules
-   * - lock_loss.restart, lock_loss.hold, mode.hold_cma, mode.hold_cma_entered, mode.freeze_unlocked
-     - The register-event crossing test, with RESTART, HOLD_CMA and FREEZE
-       written while locked and released again
+   * - lock_loss.hold, mode.hold_cma, mode.hold_cma_entered
+     - The register-event crossing test, with HOLD_CMA written while
+       locked and released again. Today a restart while locked is met only
+       by chance in a drawn scenario
    * - reg_cross.restart.slip.loss, reg_cross.hold.slip.loss, reg_cross.freeze.slip.loss, reg_cross.tap_load.slip.loss, reg_cross.refused.slip.loss
      - The register-event crossing test. Around the setting write of
        ``crx_top_cross`` the model counts a disagreement and a lock loss,
@@ -567,9 +571,9 @@ the coverage build.
    * - pilot_lane.x.delay2, pilot_lane.y.delay2, pilot_lane.x.next_word
      - ``crx_top_acquire_principal`` at sampling phases (``+phase_msym``)
        that part the outputs by two symbols, and with the pilot near lane 20
-   * - los.lane, los.sync, erase.saturation
-     - A drawn scenario or a directed case with a loss of signal during the
-       lane search or sync, and a saturation burst while locked
+   * - los.sync
+     - A drawn scenario or a directed case with a loss of signal during
+       sync
    * - pslverr.read_unmapped, pslverr.tap_index_range
      - A read of an unmapped address and a TAP_INDEX write above 35 at the
        top level. The ``crx_regs`` unit testbench covers both rules
