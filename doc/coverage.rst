@@ -376,14 +376,14 @@ test``. ``make coverage`` runs the list ``dv/coverage/crx_runs.list``
 instead, and requires the cover points of the chapter "Receiver
 verification plan", section "Cover points", from those runs.
 
-The list was chosen from 37 candidate runs in one Verilator build of
+The list was chosen from 43 candidate runs in one Verilator build of
 ``tb_crx_top``: every top-level receiver test of the regression but the
 gap and slip tests (which need a build with the twin receiver), more seeds
-of the random and loss-of-signal tests, and the step and sample-slip tests
-at SLIP_CONFIRM 1 and 3. Each passing run took 6 to 21 processor seconds,
+of the random and loss-of-signal tests, random runs with a lane margin of 0
+and 255, and the step and sample-slip tests at SLIP_CONFIRM 1 and 3. Each passing run took 6 to 21 processor seconds,
 and 41 for the 58,544 words of ``crx_top_long``. Three failed:
 ``crx_top_los_return`` seed 1 (a known issue of the receiver, in the
-README) and ``crx_top_random`` seeds 4 and 8, whose scenario does not
+README) and ``crx_top_random`` seeds 4, 8 and 11, whose scenario does not
 randomize in Verilator. The list keeps the fewest runs that take
 every line, branch arm and cover point that any candidate takes, and
 prefers a directed test to a drawn one where both reach a point. No
@@ -398,16 +398,16 @@ the hold, which no top-level run reaches. The top-level runs alone reached
 No receiver code is excluded.
 
 ``make coverage JOBS=2 COVERAGE_SKIP='*' COVERAGE_PLANS=doc/crx_verification.rst``
-on commit dd1de2c, pinned to 6 processors of the shared machine at a load
-average of 20 to 35, runs the receiver's list alone. It took 662 s of wall
-time and 621 processor seconds (599 user, 22 system), and no process passed
-907 MB. The builds took 326 s (``tb_crx_top``), 98 s (``tb_crx_regs``) and
-127 s (``tb_crx_pilot``), the 18 runs up to 23 s each. The same call on
-commit 75f7670, before the register changes of review findings RX13 and
-RX14, took 597 s and 661 processor seconds with the same figures but for
-the six lines the register unit gained. All 18 runs passed,
-every one of the 56 required receiver cover points was hit, and the call
-passed with these figures.
+on commit c3cf6bf, pinned to 6 processors of the shared machine beside
+the work of others, runs the receiver's list alone. It took 480 s of wall
+time and 652 processor seconds (632 user, 21 system), and no process passed
+907 MB. The builds took 166 s (``tb_crx_top``), 41 s (``tb_crx_regs``) and
+90 s (``tb_crx_pilot``), the 21 runs up to 28 s each. All 21 runs passed,
+every one of the 61 required receiver cover points was hit, and the call
+passed with the figures below. Two earlier calls with 18 runs of the list
+took 597 s and 662 s at a load average of 20 to 35, with the same figures but for the
+six lines that the register unit gained with review findings RX13 and
+RX14 in between.
 
 .. list-table::
    :header-rows: 1
