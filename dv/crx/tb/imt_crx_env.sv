@@ -1,5 +1,17 @@
 // Receiver testbench environment
 
+// The model's acquisition and pilot state after the release of one word
+class imt_crx_release;
+  int state;
+  bit lock_gain;
+  bit lock_loss;
+  bit slip;
+  bit disagree;
+  bit singular;
+  bit reinit_y;
+  bit out_locked[2];
+endclass
+
 class imt_crx_env;
   localparam int PRESET = 0;
   localparam int DATAPATH = 1;
@@ -29,6 +41,14 @@ class imt_crx_env;
 
   // Cycles from a word's acceptance to the pilot unit's release of the word five before it
   int                 release_delay = 24;
+
+  // Model state after each release since the datapath reset, by released word
+  imt_crx_release     release_log[$];
+
+  // STATUS reads checked against the release whose acquisition state the access cycle shows
+  bit                 track_status;
+  int                 status_checks;
+  int                 status_mismatches;
 
   // crx_lock as it was when each output word was released by the pilot unit
   int                 lock_lead = 6;
@@ -208,6 +228,7 @@ class imt_crx_env;
       push_cycle.delete();
       pushed = 0;
       model.reset_datapath();
+      release_log.delete();
       sb.datapath_reset();
       main_llr.delete();
       main_erase.delete();
@@ -268,6 +289,7 @@ class imt_crx_env;
                          r.read_data, r.error, want));
         end
       end
+      if (!r.write && r.address == CRX_REG_STATUS && track_status && running[DATAPATH]) check_status(r);
       if (!r.write && r.address == CRX_REG_STATUS)
         cov.sample_mode(chan_cfg.esn0_cdb / 100.0, chan_cfg.noise_on, r.read_data[1:0]);
     end
@@ -331,7 +353,47 @@ class imt_crx_env;
       word = to_push.pop_front();
       void'(push_cycle.pop_front());
       model.push_word(word.x, word.y);
+      if (pushed >= CRX_PILOT_DELAY + 1) note_release();
       pushed++;
+    end
+  endfunction
+
+  // Keep the model's state after the release that the last push made
+  function void note_release();
+    imt_crx_release rel;
+    rel = new();
+    rel.state = model.acq_unit.state;
+    rel.lock_gain = model.acq_unit.lock_gain;
+    rel.lock_loss = model.acq_unit.lock_loss;
+    rel.slip = model.pilot_unit.ev_slip;
+    rel.disagree = model.pilot_unit.ev_disagree;
+    rel.singular = model.pilot_unit.ev_singular;
+    rel.reinit_y = model.acq_unit.reinit_y;
+    rel.out_locked = model.pilot_unit.out_locked;
+    release_log.push_back(rel);
+  endfunction
+
+  // Last word released early enough for its acquisition state to show in the access cycle of a read that
+  // completes in this cycle: release of word w one cycle after the phase search presents word w + 4, state
+  // one cycle later
+  function int released_before(int done_cycle);
+    int k;
+    k = sb.accept_cycle.size() - 1;
+    while (k >= 0 && sb.accept_cycle[k] + release_delay + 1 > done_cycle) k--;
+    return k - (CRX_PILOT_DELAY + 1);
+  endfunction
+
+  function void check_status(imt_crx_apb_request r);
+    int w;
+    int want;
+    w = released_before(r.done_cycle);
+    if (w >= release_log.size()) return;
+    want = (w < 0) ? CRX_ST_CMA : release_log[w].state;
+    status_checks++;
+    if (r.read_data[1:0] != 2'(want) || r.read_data[2] != (want == CRX_ST_LOCKED)) begin
+      status_mismatches++;
+      fail($sformatf("cycle %0d: STATUS reads state %0d, the model's state after the release of word %0d is %0d",
+                     cycle, r.read_data[1:0], w, want));
     end
   endfunction
 

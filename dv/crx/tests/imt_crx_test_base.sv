@@ -20,6 +20,7 @@ class imt_crx_test;
   bit                 expect_lock = 1;
   bit                 expect_hold = 1;
   int                 status_every = 64;
+  bit                 track_status;
   int                 latency_required = -1;
   int                 lock_lead = 6;
   int                 min_twin_words = 100;
@@ -70,6 +71,10 @@ class imt_crx_test;
   virtual function void after_lock(int next_word);
   endfunction
 
+  // Register writes after the reset and before the first word
+  virtual task setup();
+  endtask
+
   // Work in parallel with the traffic
   virtual task traffic();
   endtask
@@ -88,6 +93,7 @@ class imt_crx_test;
     env = new(vif, twin_vif, chan);
     env.sb.latency_required = latency_required;
     env.lock_lead = lock_lead;
+    env.track_status = track_status;
     env.words_to_send = words;
     env.drv.gap_percent = gap_percent;
     env.drv.gap_max = gap_max;
@@ -115,6 +121,7 @@ class imt_crx_test;
     if ($value$plusargs("bps_limit=%d", setting)) env.apb.write(CRX_REG_PHASE, setting);
     if ($value$plusargs("pilot_reg=%h", setting)) env.apb.write(CRX_REG_PILOT, setting);
     if ($value$plusargs("adapt_reg=%h", setting)) env.apb.write(CRX_REG_ADAPT, setting);
+    setup();
     start_cycle = env.cycle;
     start_time = $time;
     env.drv.enabled = 1;
@@ -147,11 +154,18 @@ class imt_crx_test;
     $finish;
   endtask
 
-  // Read the acquisition state now and then, unchecked, for the mode coverage
+  // Read the acquisition state now and then for the mode coverage; with track_status, back to back, each read
+  // checked against the model's state of the last release that its access cycle can show
   task poll_status();
     int next;
+    imt_crx_apb_request r;
     next = status_every;
     while (!stop_polling) begin
+      if (track_status) begin
+        r = env.apb.post(0, CRX_REG_STATUS, 0);
+        wait (r.done || stop_polling);
+        continue;
+      end
       env.wait_cycles(8);
       if (env.accepted_words >= next) begin
         void'(env.apb.post(0, CRX_REG_STATUS, 0));
@@ -210,6 +224,9 @@ class imt_crx_test;
     env.sb.report();
     $display("%s: %0d input words accepted, %0d dropped in reset, %0d lock checks, %0d register checks", name,
              env.accepted_words, env.dropped_in_reset, env.lock_checks, env.register_checks);
+    if (track_status)
+      $display("%s: %0d STATUS reads checked against the model's state by word, %0d differ", name,
+               env.status_checks, env.status_mismatches);
     if (env.twin_vif != null)
       $display("%s: %0d twin words compared, %0d differ, %0d gaps", name, env.twin_compared, env.twin_mismatches,
                env.twin_drv.gaps_made);
@@ -244,6 +261,11 @@ class imt_crx_test;
       failures++;
       $error("%s: the receiver never released aligned locked words, so the transmitted-symbol checks did not run",
              name);
+    end
+    if (track_status && (env.status_checks < words / 4 || env.status_mismatches > 0)) begin
+      failures++;
+      $error("%s: %0d STATUS reads checked against the model's state by word, %0d differ", name, env.status_checks,
+             env.status_mismatches);
     end
     if (env.twin_vif != null && env.twin_compared < min_twin_words) begin
       failures++;

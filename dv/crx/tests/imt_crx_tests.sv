@@ -594,6 +594,32 @@ class imt_crx_test_acquire extends imt_crx_test;
   endfunction
 endclass
 
+// Acquisition from reset at one end of the offset range, with a random polarization state
+class imt_crx_test_acquire_offset extends imt_crx_test;
+  int offset_khz;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif, int offset_khz);
+    super.new(name, vif, twin_vif);
+    this.offset_khz = offset_khz;
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 1600;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 300;
+          linewidth_khz == 200;
+          freq_khz == offset_khz;
+        })
+      $fatal(1, "channel settings did not randomize");
+    cma_words = CRX_CMA_WORDS_DEFAULT;
+    acquire_limit = 40000;
+    span = 2000;
+    track_status = 1;
+  endfunction
+endclass
+
 // Gap-free throughput
 class imt_crx_test_long extends imt_crx_test;
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -634,6 +660,7 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
   imt_crx_test_cross cross_test;
   imt_crx_test_los_return los_test;
   imt_crx_test_acquire acquire_test;
+  imt_crx_test_acquire_offset offset_test;
   imt_crx_test_long long_test;
   imt_crx_test_accuracy accuracy_test;
   case (name)
@@ -708,6 +735,14 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
     "acquire_principal": begin
       acquire_test = new(name, vif, twin_vif, 1);
       return acquire_test;
+    end
+    "acquire_plus500": begin
+      offset_test = new(name, vif, twin_vif, 500000);
+      return offset_test;
+    end
+    "acquire_minus500": begin
+      offset_test = new(name, vif, twin_vif, -500000);
+      return offset_test;
     end
     "long": begin
       long_test = new(name, vif, twin_vif);
