@@ -237,6 +237,14 @@ class imt_crx_channel;
   int                   record_word[$];
   imt_crx_jones         record_mix[$];
 
+  // Phase jumps of one polarization and pilots turned by a quarter on one polarization, set by a test; they
+  // draw no random numbers
+  imt_crx_channel_event pol_events[$];
+  int                   pol_event_pol[$];
+  real                  pol_jumps[2];
+  int                   turn_from[2];
+  int                   turn_until[2];
+
   // Events in progress
   int                   los_until;
   int                   saturate_until;
@@ -254,6 +262,8 @@ class imt_crx_channel;
     prbs_y = new(1, 7'h7f);
     saturate_until = -1;
     los_until = -1;
+    turn_from = '{-1, -1};
+    turn_until = '{-1, -1};
   endfunction
 
   static function real gaussian();
@@ -378,6 +388,18 @@ class imt_crx_channel;
     events.push_back(event_item);
   endfunction
 
+  // A carrier phase jump on polarization pol (0 for X) of the channel's output only
+  function void add_pol_jump(imt_crx_channel_event event_item, int pol);
+    pol_events.push_back(event_item);
+    pol_event_pol.push_back(pol);
+  endfunction
+
+  // Send the pilots of transmit words first to first + count - 1 of polarization pol turned by a quarter
+  function void turn_pilots(int pol, int first, int count);
+    turn_from[pol] = first;
+    turn_until[pol] = first + count;
+  endfunction
+
   function void add_stream_word(bit [159:0] word);
     for (int i = 0; i < 160; i++) stream_bits.push_back(word[i]);
   endfunction
@@ -402,6 +424,14 @@ class imt_crx_channel;
     return bits;
   endfunction
 
+  // Pilot bits (I in bit 0) times i when the symbol's transmit word is in the turned span
+  function bit [1:0] turned(int pol, bit [1:0] pilot);
+    longint word;
+    word = symbols_made / 21;
+    if (word < turn_from[pol] || word >= turn_until[pol]) return pilot;
+    return {pilot[0], ~pilot[1]};
+  endfunction
+
   // Draw symbol n: a pilot in the pilot lane of its transmit word, data elsewhere
   function void make_symbol();
     bit [3:0] bits[2];
@@ -413,9 +443,9 @@ class imt_crx_channel;
 
     is_pilot = (symbols_made % 21) == cfg.pilot_lane;
     if (is_pilot) begin
-      pilot = prbs_x.next_pilot();
+      pilot = turned(0, prbs_x.next_pilot());
       bits[0] = {1'b1, pilot[1], 1'b1, pilot[0]};
-      pilot = prbs_y.next_pilot();
+      pilot = turned(1, prbs_y.next_pilot());
       bits[1] = {1'b1, pilot[1], 1'b1, pilot[0]};
     end else begin
       bits[0] = next_data_bits();
@@ -490,11 +520,16 @@ class imt_crx_channel;
       record_phase.push_back(theta - phase_jumps);
       record_word.push_back(words_made);
     end
-    c = $cos(theta);
-    s = $sin(theta);
     for (int p = 0; p < 2; p++) begin
       real m_re;
       real m_im;
+      if (pol_jumps[p] != 0.0) begin
+        c = $cos(theta + pol_jumps[p]);
+        s = $sin(theta + pol_jumps[p]);
+      end else begin
+        c = $cos(theta);
+        s = $sin(theta);
+      end
       m_re = mix.re[p][0] * comp_out_re[0] - mix.im[p][0] * comp_out_im[0] + mix.re[p][1] * comp_out_re[1] -
           mix.im[p][1] * comp_out_im[1];
       m_im = mix.re[p][0] * comp_out_im[0] + mix.im[p][0] * comp_out_re[0] + mix.re[p][1] * comp_out_im[1] +
@@ -596,6 +631,9 @@ class imt_crx_channel;
       foreach (events[i])
         if (events[i].word == w && events[i].sample == k && events[i].kind == CRX_EV_PHASE_JUMP)
           phase_jumps += events[i].angle_mdeg * PI / 180000.0;
+      foreach (pol_events[i])
+        if (pol_events[i].word == w && pol_events[i].sample == k)
+          pol_jumps[pol_event_pol[i]] += pol_events[i].angle_mdeg * PI / 180000.0;
 
       // Drop a converter sample, or present the last one again
       if (drop[k]) begin

@@ -424,5 +424,8 @@ class imt_crx_env;
       if (ch.events[i].kind == CRX_EV_PHASE_JUMP && ch.events[i].angle_mdeg % 90000 == 0 &&
           ch.events[i].angle_mdeg != 0 && ch.events[i].word == word)
         sb.mark_step(ch.events[i]);
+    foreach (ch.pol_events[i])
+      if (ch.pol_events[i].angle_mdeg % 90000 == 0 && ch.pol_events[i].angle_mdeg != 0 && ch.pol_events[i].word == word)
+        sb.mark_step(ch.pol_events[i], 2'b01 << ch.pol_event_pol[i]);
   endfunction
 endclass

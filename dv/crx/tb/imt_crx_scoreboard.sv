@@ -50,8 +50,8 @@ class imt_crx_scoreboard;
   int             symbols_checked;
   int             symbols_wrong;
 
-  // Symbols between a quarter-turn step and its next pilot, by data index
-  bit             after_step[longint];
+  // Symbols between a quarter-turn step and its next pilot, by data index, one bit per polarization
+  bit [1:0]       after_step[longint];
   int             step_total;
   int             step_wrong;
   longint         step_region[$];
@@ -300,7 +300,7 @@ class imt_crx_scoreboard;
         if (wrong) region_wrong[2*r+p]++;
         symbols_checked++;
         if (wrong) symbols_wrong++;
-        if (after_step.exists(d)) begin
+        if (after_step.exists(d) && after_step[d][p]) begin
           step_total++;
           if (wrong) step_wrong++;
         end
@@ -341,14 +341,15 @@ class imt_crx_scoreboard;
   endfunction
 
   // Mark the symbols that a quarter-turn step rotates before the next pilot
-  function void mark_step(imt_crx_channel_event ev);
+  function void mark_step(imt_crx_channel_event ev, bit [1:0] pols = 2'b11);
     longint m;
     longint n;
     m = ch.sample_of(ev.word, ev.sample);
     n = (m + 1) / 2 + 1;
     if (ch.cfg.phase_msym != 0) n++;
     while (n < ch.tx_pilot.size() && !ch.tx_pilot[n]) begin
-      after_step[ch.tx_data_index[n]] = 1;
+      if (!after_step.exists(ch.tx_data_index[n])) after_step[ch.tx_data_index[n]] = 0;
+      after_step[ch.tx_data_index[n]] |= pols;
       n++;
     end
     step_region.push_back((ch.tx_data_index[(m+1)/2] - ch.cfg.pilot_lane) / 20);

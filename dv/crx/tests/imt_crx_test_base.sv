@@ -209,6 +209,50 @@ class imt_crx_test;
     env.apb.read(CRX_REG_INPUT, value, 1);
   endtask
 
+  // Stop the input after its first k words and wait for a quiet point; the model and the design have then
+  // released exactly the words up to k - 6
+  task hold_at(int k);
+    if (env.drv.presented >= k) begin
+      $error("%s: the input cannot stop after word %0d, %0d words are already presented", name, k,
+             env.drv.presented);
+      return;
+    end
+    env.drv.pause_after[k] = 64;
+    while (env.drv.presented < k) env.wait_cycles(1);
+    env.drv.enabled = 0;
+    while (!env.quiet) env.wait_cycles(1);
+  endtask
+
+  task resume();
+    env.drv.enabled = 1;
+  endtask
+
+  // Read all applied taps through TAP_INDEX and TAP_DATA, each read checked against the model if asked
+  task read_taps(output bit [31:0] taps[CRX_TAP_COUNT], input bit check);
+    for (int i = 0; i < CRX_TAP_COUNT; i++) begin
+      env.apb.write(CRX_REG_TAP_INDEX, i);
+      env.apb.read(CRX_REG_TAP_DATA, taps[i], check);
+    end
+  endtask
+
+  // Signed I and Q of a TAP_DATA or TAP_STAGE word
+  static function int tap_i(bit [31:0] value);
+    return $signed(value[11:0]);
+  endfunction
+
+  static function int tap_q(bit [31:0] value);
+    return $signed(value[27:16]);
+  endfunction
+
+  static function bit [31:0] tap_word(int value_i, int value_q);
+    return {4'd0, 12'(value_q), 4'd0, 12'(value_i)};
+  endfunction
+
+  // Wait until the model has released word w
+  task wait_release(int w);
+    while (env.release_log.size() <= w) env.wait_cycles(1);
+  endtask
+
   // Slip counter as the model sees it at the end
   function int model_slips();
     return env.model.read_register(CRX_REG_CNT_BASE + 12'(4 * CRX_CNT_SLIPS));

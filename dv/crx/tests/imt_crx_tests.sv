@@ -620,6 +620,320 @@ class imt_crx_test_acquire_offset extends imt_crx_test;
   endfunction
 endclass
 
+// Singular taps loaded while frozen, so both outputs stay one polarization until the pilot unit finds the
+// singularity and the Y taps are set from the X taps
+class imt_crx_test_singular extends imt_crx_test;
+  localparam int LOAD_CHECK_WORD = 120;
+  localparam int UNFREEZE_WORD = 70;
+
+  bit [31:0] staged[CRX_TAP_COUNT];
+  int        singular_word = -1;
+  int        singular_count;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2000;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    acquire_limit = 40000;
+    span = 800;
+    track_status = 1;
+    require_check("taps_loaded");
+    require_check("singularity");
+    require_check("y_from_x");
+    require_check("polarizations_differ");
+  endfunction
+
+  // hyx equal to hxx and hyy equal to hxy make both outputs the same; their CMA updates are then equal too
+  virtual task setup();
+    imt_crx_apb_request r;
+    imt_crx_reg_write wr;
+    for (int i = 0; i < CRX_TAP_COUNT; i++) staged[i] = 0;
+    staged[CRX_F_XX*CRX_TAPS+CRX_TAP_CENTER] = tap_word(CRX_TAP_ONE, 0);
+    staged[CRX_F_YX*CRX_TAPS+CRX_TAP_CENTER] = tap_word(CRX_TAP_ONE, 0);
+
+    // Freeze before word 0, so that the load is accepted and commits at word 64
+    env.apb.write(CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+    for (int i = 0; i < CRX_TAP_COUNT; i++) env.apb.write(CRX_REG_TAP_STAGE_BASE + 12'(4 * i), staged[i]);
+    r = env.apb.post(1, CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
+    wait (r.done);
+    if (r.error) $error("%s: TAP_LOAD refused with FREEZE committed", name);
+    $display("%s: singular taps staged and loaded for word 64, hyx = hxx and hyy = hxy", name);
+
+    // Release the freeze from word 128, after the load has taken the copy of word 64
+    wr = new();
+    wr.kind = CRX_REG_KIND_FREEZE;
+    wr.word = UNFREEZE_WORD;
+    wr.address = CRX_REG_CTRL;
+    wr.data = 0;
+    env.place_write(wr);
+  endtask
+
+  virtual task traffic();
+    bit [31:0] taps[CRX_TAP_COUNT];
+    bit [31:0] value;
+    int window_end;
+    int boundary;
+    int wrong;
+    int scanned;
+    int unit;
+
+    // The loaded taps apply from word 112 until the first update after the freeze, at word 176
+    hold_at(LOAD_CHECK_WORD);
+    read_taps(taps, 1);
+    wrong = 0;
+    foreach (taps[i]) if ((taps[i] & 32'h0fff_0fff) != staged[i]) wrong++;
+    if (wrong == 0) check_ran("taps_loaded");
+    else $error("%s: %0d applied taps differ from the staged singular taps at word %0d", name, wrong,
+                LOAD_CHECK_WORD);
+    resume();
+
+    // The singularity in the model, then the update that carries the Y-from-X copy
+    scanned = 0;
+    while (singular_word < 0) begin
+      env.wait_cycles(1);
+      for (; scanned < env.release_log.size() && singular_word < 0; scanned++)
+        if (env.release_log[scanned].reinit_y) singular_word = scanned;
+    end
+    unit = 1 << CRX_U_LOG2_DEFAULT;
+    window_end = unit * ((singular_word + unit - 1) / unit);
+    boundary = window_end + CRX_D_A;
+    $display("%s: singularity at the release of word %0d, the Y taps change for word %0d", name, singular_word,
+             boundary);
+
+    // Stop between that update and the next one, eight words later
+    hold_at(boundary + 2);
+    env.apb.read(CRX_REG_STATUS, value, 1);
+    env.apb.read(CRX_REG_PILOT_STATUS, value, 1);
+    read_taps(taps, 1);
+    wrong = 0;
+    for (int k = 0; k < CRX_TAPS; k++) begin
+      bit [31:0] xx;
+      bit [31:0] xy;
+      bit [31:0] yx;
+      bit [31:0] yy;
+      xx = taps[CRX_F_XX*CRX_TAPS+CRX_TAPS-1-k];
+      xy = taps[CRX_F_XY*CRX_TAPS+CRX_TAPS-1-k];
+      yx = taps[CRX_F_YX*CRX_TAPS+k];
+      yy = taps[CRX_F_YY*CRX_TAPS+k];
+      if (tap_i(yy) != tap_i(xx) || tap_q(yy) != -tap_q(xx) || tap_i(yx) != -tap_i(xy) || tap_q(yx) != tap_q(xy))
+      begin
+        wrong++;
+        $error("%s: tap %0d after the singularity: hyy %0d%+0di, hyx %0d%+0di, from hxx[%0d] %0d%+0di, hxy %0d%+0di",
+               name, k, tap_i(yy), tap_q(yy), tap_i(yx), tap_q(yx), CRX_TAPS - 1 - k, tap_i(xx), tap_q(xx),
+               tap_i(xy), tap_q(xy));
+      end
+    end
+    if (wrong == 0) check_ran("y_from_x");
+    resume();
+
+    // Lock with the two outputs on the two polynomials
+    wait (lock_word >= 0);
+    env.wait_words(100);
+    env.apb.read(CRX_REG_PILOT_STATUS, value, 0);
+    $display("%s: PILOT_STATUS %08h after lock: output X on polynomial %0d, Y on %0d", name, value, value[20],
+             value[21]);
+    if (value[20] != value[21]) check_ran("polarizations_differ");
+    else $error("%s: both outputs locked on polynomial %0d", name, value[20]);
+  endtask
+
+  virtual function void finish();
+    foreach (env.release_log[w]) if (env.release_log[w].singular) singular_count++;
+    $display("%s: %0d singularities in the model, the first at word %0d", name, singular_count, singular_word);
+    if (singular_count == 1) check_ran("singularity");
+    else $error("%s: %0d singularities, the scenario makes exactly one", name, singular_count);
+  endfunction
+endclass
+
+// Each kind of register write in the word in which a forced slip is confirmed and lock is lost
+class imt_crx_test_cross_writes extends imt_crx_test;
+  typedef enum int {
+    CROSS_SETTING,
+    CROSS_FREEZE,
+    CROSS_TAP_LOAD,
+    CROSS_HOLD,
+    CROSS_RESTART
+  } cross_kind_e;
+
+  localparam bit [31:0] PILOT_LOSS_ONE = {16'd0, 4'd1, 2'd0, CRX_SLIP_CONFIRM_DEFAULT, CRX_LANE_MARGIN_DEFAULT};
+  localparam int RELOCK_CMA_WORDS = 128;
+
+  int crossing_words[$];
+  int crossings_met;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 2200;
+          pol_mode == CRX_POL_RANDOM;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    expect_hold = 0;
+    track_status = 1;
+    span = 100000;
+    require_check("crossings");
+    require_check("irq_pin");
+  endfunction
+
+  function void write_at(int word, bit [11:0] address, bit [31:0] data);
+    imt_crx_reg_write wr;
+    wr = new();
+    wr.kind = CRX_REG_KIND_SETTING;
+    wr.word = word;
+    wr.address = address;
+    wr.data = data;
+    env.place_write(wr);
+  endfunction
+
+  // A 50 degree step at the start of word x + 1 makes the phase search slip there, and the pilots of words
+  // x + 1 and x + 2 confirm it at the release of word x, which with LOSS_LIMIT 1 also drops lock
+  function void forced_slip(int x, int sign);
+    imt_crx_channel_event ev;
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = x + 1;
+    ev.sample = 0;
+    ev.angle_mdeg = sign * 50000;
+    env.add_event(ev);
+  endfunction
+
+  // The model's interrupt line against the port, once the interrupt flop has followed the last write
+  task check_irq();
+    env.wait_cycles(3);
+    if (vif.irq !== env.model.irq()) $error("%s: irq %b at a quiet point, the model expects %b", name, vif.irq,
+                                             env.model.irq());
+    else check_ran("irq_pin");
+  endtask
+
+  task read_counts();
+    bit [31:0] value;
+    for (int n = 0; n < CRX_COUNTERS; n++) env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+    env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
+  endtask
+
+  // Snapshot, interrupt clear and mask just before the events of word x and just after them
+  task status_writes(int x);
+    bit [31:0] value;
+    hold_at(x + CRX_PILOT_DELAY + 1);
+    $display("%s: word %0d: snapshot, IRQ_STATUS clear and IRQ_MASK before its events", name, x);
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_SNAP);
+    env.apb.write(CRX_REG_IRQ_STATUS, 32'h1f);
+    env.apb.write(CRX_REG_IRQ_MASK, (32'h1 << CRX_IRQ_SLIP) | (32'h1 << CRX_IRQ_LOCK_LOSS));
+    read_counts();
+    check_irq();
+    resume();
+
+    hold_at(x + CRX_PILOT_DELAY + 2);
+    $display("%s: word %0d: snapshot with clear, IRQ_STATUS clear and IRQ_MASK after its events", name, x);
+    env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
+    check_irq();
+    env.apb.write(CRX_REG_CNT_CTRL, (32'h1 << CRX_CNT_CTRL_SNAP) | (32'h1 << CRX_CNT_CTRL_CLEAR));
+    env.apb.write(CRX_REG_IRQ_STATUS, 32'h1 << CRX_IRQ_SLIP);
+    env.apb.write(CRX_REG_IRQ_MASK, 32'h1 << CRX_IRQ_LOCK_GAIN);
+    read_counts();
+    check_irq();
+    resume();
+  endtask
+
+  // Freeze from x - 128, read the frozen taps at a quiet point, and load them changed by one step from x
+  task tap_load_at(int x);
+    bit [31:0] taps[CRX_TAP_COUNT];
+    imt_crx_apb_request r;
+    write_at(x - 160, CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+    hold_at(x - 60);
+    read_taps(taps, 1);
+    for (int i = 0; i < CRX_TAP_COUNT; i++) begin
+      int value_i;
+      value_i = tap_i(taps[i]) + (tap_i(taps[i]) < 0 ? -1 : 1);
+      if (value_i > 2047) value_i = 2047;
+      if (value_i < -2047) value_i = -2047;
+      env.apb.write(CRX_REG_TAP_STAGE_BASE + 12'(4 * i), tap_word(value_i, tap_q(taps[i])));
+    end
+    r = env.apb.post(1, CRX_REG_CMD, 32'h1 << CRX_CMD_TAP_LOAD);
+    wait (r.done);
+    if (r.error) $error("%s: TAP_LOAD refused while frozen", name);
+    resume();
+    write_at(x + 20, CRX_REG_CTRL, 0);
+  endtask
+
+  virtual task traffic();
+    cross_kind_e kind;
+    int x;
+    int lead;
+    wait (lock_word >= 0);
+
+    // A lock loss on every slip, and a short CMA phase for the relocks
+    env.apb.write(CRX_REG_PILOT, PILOT_LOSS_ONE);
+    env.apb.write(CRX_REG_ACQ_WORDS, {CRX_SYNC_TIMEOUT_DEFAULT, 16'(RELOCK_CMA_WORDS)});
+
+    for (int k = 0; k <= int'(CROSS_RESTART); k++) begin
+      kind = cross_kind_e'(k);
+
+      // Wait for the relock of the last crossing, then pick a commit word far enough ahead
+      while (env.release_log.size() == 0 || env.release_log[env.release_log.size()-1].state != CRX_ST_LOCKED)
+        env.wait_cycles(1);
+      lead = (kind == CROSS_TAP_LOAD) ? 260 : 140;
+      x = CRX_COMMIT_WORDS * ((env.drv.presented + lead) / CRX_COMMIT_WORDS + 1);
+      crossing_words.push_back(x);
+      forced_slip(x, (k % 2 == 0) ? 1 : -1);
+      $display("%s: crossing %0d (%s) at word %0d", name, k, kind.name(), x);
+      case (kind)
+        CROSS_SETTING: begin
+          write_at(x - 40, CRX_REG_DEMAP, {24'd0, 8'd24});
+          status_writes(x);
+        end
+        CROSS_FREEZE: begin
+          write_at(x - 40, CRX_REG_CTRL, 32'h1 << CRX_CTRL_FREEZE);
+          write_at(x + 100, CRX_REG_CTRL, 0);
+        end
+        CROSS_TAP_LOAD: tap_load_at(x);
+        CROSS_HOLD: begin
+          write_at(x - 40, CRX_REG_CTRL, 32'h1 << CRX_CTRL_HOLD_CMA);
+          write_at(x + 20, CRX_REG_CTRL, 0);
+        end
+        default: write_at(x - 40, CRX_REG_CMD, 32'h1 << CRX_CMD_RESTART);
+      endcase
+      wait_release(x + 8);
+    end
+
+    // Run on after the restart; the receiver need not lock again within the test
+    env.words_to_send = env.drv.presented + 600;
+  endtask
+
+  // The slip and the lock loss of every crossing fall on its commit word in the model
+  virtual function void finish();
+    foreach (crossing_words[i]) begin
+      int x;
+      x = crossing_words[i];
+      if (x < env.release_log.size() && env.release_log[x].slip && env.release_log[x].lock_loss) crossings_met++;
+      else
+        for (int w = x - 3; w <= x + 3 && w < env.release_log.size(); w++)
+          if (env.release_log[w].slip || env.release_log[w].lock_loss)
+            $display("%s: crossing %0d: word %0d has slip %0b and lock loss %0b", name, i, w, env.release_log[w].slip,
+                     env.release_log[w].lock_loss);
+    end
+    $display("%s: %0d of %0d crossings with the slip and the lock loss on the write's word", name, crossings_met,
+             crossing_words.size());
+    if (crossings_met == crossing_words.size() && crossings_met == int'(CROSS_RESTART) + 1) check_ran("crossings");
+  endfunction
+endclass
+
 // Gap-free throughput
 class imt_crx_test_long extends imt_crx_test;
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -661,6 +975,8 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
   imt_crx_test_los_return los_test;
   imt_crx_test_acquire acquire_test;
   imt_crx_test_acquire_offset offset_test;
+  imt_crx_test_singular singular_test;
+  imt_crx_test_cross_writes cross_writes_test;
   imt_crx_test_long long_test;
   imt_crx_test_accuracy accuracy_test;
   case (name)
@@ -743,6 +1059,14 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
     "acquire_minus500": begin
       offset_test = new(name, vif, twin_vif, -500000);
       return offset_test;
+    end
+    "singular": begin
+      singular_test = new(name, vif, twin_vif);
+      return singular_test;
+    end
+    "cross_writes": begin
+      cross_writes_test = new(name, vif, twin_vif);
+      return cross_writes_test;
     end
     "long": begin
       long_test = new(name, vif, twin_vif);
