@@ -220,6 +220,9 @@ class imt_crx_test;
     env.drv.pause_after[k] = 64;
     while (env.drv.presented < k) env.wait_cycles(1);
     env.drv.enabled = 0;
+
+    // Let the last word presented be accepted first, so that the quiet point is a new one
+    env.wait_cycles(2);
     while (!env.quiet) env.wait_cycles(1);
   endtask
 

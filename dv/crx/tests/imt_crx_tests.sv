@@ -823,8 +823,14 @@ class imt_crx_test_cross_writes extends imt_crx_test;
 
   task read_counts();
     bit [31:0] value;
-    for (int n = 0; n < CRX_COUNTERS; n++) env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+    string text;
+    text = "";
+    for (int n = 0; n < CRX_COUNTERS; n++) begin
+      env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+      text = {text, $sformatf(" %0d", value)};
+    end
     env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
+    $display("%s: cycle %0d: snapshot%s, IRQ_STATUS %02h, irq %b", name, env.cycle, text, value, vif.irq);
   endtask
 
   // Snapshot, interrupt clear and mask just before the events of word x and just after them
@@ -842,6 +848,7 @@ class imt_crx_test_cross_writes extends imt_crx_test;
     hold_at(x + CRX_PILOT_DELAY + 2);
     $display("%s: word %0d: snapshot with clear, IRQ_STATUS clear and IRQ_MASK after its events", name, x);
     env.apb.read(CRX_REG_IRQ_STATUS, value, 1);
+    $display("%s: cycle %0d: IRQ_STATUS %02h, irq %b", name, env.cycle, value, vif.irq);
     check_irq();
     env.apb.write(CRX_REG_CNT_CTRL, (32'h1 << CRX_CNT_CTRL_SNAP) | (32'h1 << CRX_CNT_CTRL_CLEAR));
     env.apb.write(CRX_REG_IRQ_STATUS, 32'h1 << CRX_IRQ_SLIP);
@@ -914,6 +921,7 @@ class imt_crx_test_cross_writes extends imt_crx_test;
 
     // Run on after the restart; the receiver need not lock again within the test
     env.words_to_send = env.drv.presented + 600;
+    words = env.words_to_send;
   endtask
 
   // The slip and the lock loss of every crossing fall on its commit word in the model
