@@ -942,6 +942,97 @@ class imt_crx_test_cross_writes extends imt_crx_test;
   endfunction
 endclass
 
+// A quarter-turn step on output X while X waits locked for Y in SYNC, Y held back by eight pilots sent turned
+class imt_crx_test_wait_step extends imt_crx_test;
+  localparam int TURN_DELAY = 16;
+  localparam int TURN_WORDS = 8;
+
+  int sync_word = -1;
+  int x_lock_word = -1;
+  int step_pilot = -1;
+
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+    super.new(name, vif, twin_vif);
+  endfunction
+
+  // At 30 dB on an identity channel sampled on time no symbol decides in a wrong quadrant from noise, so a
+  // single rotated symbol after the sync is seen
+  virtual function void configure();
+    if (!chan.randomize() with {
+          esn0_cdb == 3000;
+          pol_mode == CRX_POL_IDENTITY;
+          rotation_krad_s == 0;
+          dgd_dps == 0;
+          linewidth_khz == 0;
+          freq_khz == 0;
+          phase_msym == 0;
+        })
+      $fatal(1, "channel settings did not randomize");
+    cma_words = 256;
+    span = 600;
+    track_status = 1;
+    required_slips = 0;
+    require_check("step_in_wait");
+    require_check("no_rotated_symbol");
+  endfunction
+
+  virtual task traffic();
+    imt_crx_channel_event ev;
+    int scanned;
+    int first;
+
+    // Turn Y's pilots soon after SYNC is entered, so that its checkers restart
+    scanned = 0;
+    while (sync_word < 0) begin
+      env.wait_cycles(1);
+      for (; scanned < env.release_log.size() && sync_word < 0; scanned++)
+        if (env.release_log[scanned].state == CRX_ST_SYNC) sync_word = scanned;
+    end
+    first = sync_word + TURN_DELAY;
+    if (first <= env.ch.words_made) first = env.ch.words_made + 1;
+    env.ch.turn_pilots(1, first, TURN_WORDS);
+    $display("%s: SYNC from the release of word %0d, pilots of Y turned in words %0d to %0d", name, sync_word, first,
+             first + TURN_WORDS - 1);
+
+    // Step output X once it has locked alone
+    while (x_lock_word < 0) begin
+      env.wait_cycles(1);
+      for (; scanned < env.release_log.size() && x_lock_word < 0; scanned++)
+        if (env.release_log[scanned].out_locked[1]) begin
+          $error("%s: output Y locked at the release of word %0d before output X waited", name, scanned);
+          return;
+        end else if (env.release_log[scanned].out_locked[0]) x_lock_word = scanned;
+    end
+    ev = new();
+    ev.kind = CRX_EV_PHASE_JUMP;
+    ev.word = env.ch.words_made + 1;
+    ev.sample = 2 * ((chan.pilot_lane + 10) % CRX_SYMS);
+    ev.angle_mdeg = 90000;
+    env.ch.add_pol_jump(ev, 0);
+    step_pilot = ev.sample <= 2 * chan.pilot_lane ? ev.word : ev.word + 1;
+    $display("%s: output X locked alone at the release of word %0d; %s on X only, first at pilot %0d", name,
+             x_lock_word, ev.describe(), step_pilot);
+  endtask
+
+  // The model's X must still wait, unlocked by the step's first pilot, with Y not locked yet
+  virtual function void finish();
+    int miss;
+    miss = step_pilot - 1;
+    if (step_pilot > 0 && miss < env.release_log.size()) begin
+      $display("%s: releases %0d and %0d: X locked %0b then %0b, Y locked %0b then %0b", name, miss - 1, miss,
+               env.release_log[miss-1].out_locked[0], env.release_log[miss].out_locked[0],
+               env.release_log[miss-1].out_locked[1], env.release_log[miss].out_locked[1]);
+      if (env.release_log[miss-1].out_locked[0] && !env.release_log[miss-1].out_locked[1] &&
+          !env.release_log[miss].out_locked[0] && !env.release_log[miss].out_locked[1] &&
+          env.release_log[miss].state == CRX_ST_SYNC)
+        check_ran("step_in_wait");
+    end
+    if (env.sb.symbols_checked > 0 && env.sb.symbols_wrong == 0) check_ran("no_rotated_symbol");
+    else $error("%s: %0d of %0d unerased locked symbols in a wrong quadrant", name, env.sb.symbols_wrong,
+                env.sb.symbols_checked);
+  endfunction
+endclass
+
 // Gap-free throughput
 class imt_crx_test_long extends imt_crx_test;
   function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
@@ -985,6 +1076,7 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
   imt_crx_test_acquire_offset offset_test;
   imt_crx_test_singular singular_test;
   imt_crx_test_cross_writes cross_writes_test;
+  imt_crx_test_wait_step wait_step_test;
   imt_crx_test_long long_test;
   imt_crx_test_accuracy accuracy_test;
   case (name)
@@ -1075,6 +1167,10 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
     "cross_writes": begin
       cross_writes_test = new(name, vif, twin_vif);
       return cross_writes_test;
+    end
+    "wait_step": begin
+      wait_step_test = new(name, vif, twin_vif);
+      return wait_step_test;
     end
     "long": begin
       long_test = new(name, vif, twin_vif);
