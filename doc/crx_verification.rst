@@ -66,7 +66,9 @@ tap is computed when the run is configured.
      - Sample 2j of symbol lane j is taken at symbol time j plus the
        sampling phase (0 to 0.999 symbol, drawn per run)
 
-Events are placed at a sample of an output word:
+Events are placed at a sample of an output word. The last two draw no
+random numbers, so a run that does not use them draws the same channel as
+before they existed.
 
 .. list-table::
    :header-rows: 1
@@ -86,6 +88,12 @@ Events are placed at a sample of an output word:
    * - Saturation
      - The converter input gain is raised (150 to 400%) for a number of
        words
+   * - Phase jump of one polarization
+     - As a phase jump, but on the channel's output X or Y only. On the
+       identity channel this turns one equalizer output alone
+   * - Turned pilots
+     - The pilots of one polarization in a span of transmit words are sent
+       turned by a quarter, which holds back the PRBS lock of that output
 
 Generator self-test
 ~~~~~~~~~~~~~~~~~~~
@@ -203,6 +211,12 @@ Scoreboard checks
      - Below
    * - Gap check
      - The twin receiver's output word o equals the main receiver's word o
+   * - State by word
+     - In tests that ask for it, STATUS is read back to back. The
+       acquisition state of each read equals the model's state after the
+       last release that its access cycle can show. The release of word w
+       comes 24 cycles after input word w + 5 is accepted and the state
+       changes one cycle later, from the chapters' stage latencies
 
 Rotated symbols
 ~~~~~~~~~~~~~~~
@@ -223,7 +237,7 @@ false alarm has a stated probability.
 * The premise p >= the receiver's real quadrant error rate is checked: over
   4,000 or more judged symbols the measured rate must not exceed 0.05.
 * For every quarter-turn channel step the symbols from the one after the
-  step up to the next pilot are marked. Their unerased, wrong ones are
+  step up to the next pilot are marked, on the stepped polarization only. Their unerased, wrong ones are
   counted over all steps of a run and judged by the same binomial limit, so
   a step near a region's end, which rotates only one or two symbols, is
   still caught when it recurs.
@@ -405,6 +419,43 @@ it.
        ``+phase_msym=N`` gives in thousandths of a symbol (design review
        RX4)
      - Lock within 40,000 words; long run
+   * - crx_top_acquire_plus500, crx_top_acquire_minus500
+     - From reset at 16 dB, a random polarization state, DGD 30 ps,
+       200 kHz and an offset of exactly +500 or -500 MHz
+     - Lock within 40,000 words, held for 2,000 words; state by word
+   * - crx_top_singular
+     - FREEZE and singular taps (hyx equal to hxx, hyy equal to hxy) loaded
+       before word 0 at 20 dB on a random static state, the freeze cleared
+       from word 128. Both outputs then stay equal through CMA, lock on one
+       polynomial, and the pilot unit finds the singularity (design review
+       RX11)
+     - Applied taps equal to the staged ones at word 120; exactly one
+       singularity in the model; at a quiet point between the update that
+       applies the Y-from-X copy and the next one, every tap against the
+       model and hyy[k], hyx[k] against conj(hxx[8-k]), -conj(hxy[8-k]);
+       lock with PILOT_STATUS showing the two polynomials; state by word
+   * - crx_top_cross_writes
+     - After lock at 22 dB, LOSS_LIMIT 1 and CMA_WORDS 128, then five
+       crossings, each a 50 degree step at sample 0 of word x + 1 with x a
+       commit word, so that the slip is confirmed and lock is lost at the
+       release of word x. The writes: a setting (LLR_GAIN) committed at x,
+       with a counter snapshot, an IRQ_STATUS clear and an IRQ_MASK write
+       at a quiet point just before and just after the events of word x;
+       FREEZE committed at x; a tap load committed at x of the frozen taps
+       read back and changed by one step; HOLD_CMA committed at x; RESTART
+       committed at x
+     - Slip and lock loss of every crossing on word x in the model; counter
+       snapshots, IRQ_STATUS and ``irq`` against the model at each quiet
+       point; taps against the model; state by word
+   * - crx_top_wait_step
+     - Identity channel at 30 dB sampled on time, CMA_WORDS 256. Pilots of
+       Y sent turned for 8 words from 16 words after SYNC is entered, and
+       once output X has locked alone, a quarter-turn step on X only (design
+       review RX9)
+     - In the model, X locked and Y not at the release before the step's
+       first pilot, and both unlocked after it, still in SYNC; no confirmed
+       slip; no unerased locked symbol in a wrong quadrant, which at 30 dB
+       noise alone does not cause; state by word
    * - crx_top_los_return
      - 8,000 words of loss of signal, then the signal at -500 MHz (design
        review RX3)

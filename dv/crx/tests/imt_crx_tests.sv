@@ -617,6 +617,18 @@ class imt_crx_test_acquire_offset extends imt_crx_test;
     acquire_limit = 40000;
     span = 2000;
     track_status = 1;
+    require_check("frequency");
+  endfunction
+
+  // The locked frequency, read back against the model at the end, must be the channel's offset and not a
+  // neighbour that the phase search could also follow
+  virtual function void finish();
+    real freq_khz;
+    freq_khz = env.model.nco_unit.freq * (8.4e6 / 16777216.0);
+    $display("%s: NCO at %0.1f MHz at the end for an offset of %0.1f MHz", name, freq_khz / 1000.0,
+             offset_khz / 1000.0);
+    if (freq_khz - offset_khz < 10000.0 && offset_khz - freq_khz < 10000.0) check_ran("frequency");
+    else $error("%s: NCO %0.1f MHz from the offset, more than 10 MHz", name, (freq_khz - offset_khz) / 1000.0);
   endfunction
 endclass
 
