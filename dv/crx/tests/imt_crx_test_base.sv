@@ -230,6 +230,19 @@ class imt_crx_test;
     env.drv.enabled = 1;
   endtask
 
+  // Snapshot the counters at a quiet point and read them against the model
+  task snapshot_counts();
+    bit [31:0] value;
+    string text;
+    text = "";
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_SNAP);
+    for (int n = 0; n < CRX_COUNTERS; n++) begin
+      env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+      text = {text, $sformatf(" %0d", value)};
+    end
+    $display("%s: counters at word %0d:%s", name, env.accepted_words, text);
+  endtask
+
   // Read all applied taps through TAP_INDEX and TAP_DATA, each read checked against the model if asked
   task read_taps(output bit [31:0] taps[CRX_TAP_COUNT], input bit check);
     for (int i = 0; i < CRX_TAP_COUNT; i++) begin

@@ -701,6 +701,7 @@ class imt_crx_test_singular extends imt_crx_test;
 
     // The loaded taps apply from word 112 until the first update after the freeze, at word 176
     hold_at(LOAD_CHECK_WORD);
+    snapshot_counts();
     read_taps(taps, 1);
     wrong = 0;
     foreach (taps[i]) if ((taps[i] & 32'h0fff_0fff) != staged[i]) wrong++;
@@ -724,6 +725,7 @@ class imt_crx_test_singular extends imt_crx_test;
 
     // Stop between that update and the next one, eight words later
     hold_at(boundary + 2);
+    snapshot_counts();
     env.apb.read(CRX_REG_STATUS, value, 1);
     env.apb.read(CRX_REG_PILOT_STATUS, value, 1);
     read_taps(taps, 1);
@@ -740,7 +742,7 @@ class imt_crx_test_singular extends imt_crx_test;
       if (tap_i(yy) != tap_i(xx) || tap_q(yy) != -tap_q(xx) || tap_i(yx) != -tap_i(xy) || tap_q(yx) != tap_q(xy))
       begin
         wrong++;
-        $error("%s: tap %0d after the singularity: hyy %0d%+0di, hyx %0d%+0di, from hxx[%0d] %0d%+0di, hxy %0d%+0di",
+        $error("%s: tap %0d after the singularity: hyy (%0d, %0d), hyx (%0d, %0d), from hxx[%0d] (%0d, %0d), hxy (%0d, %0d)",
                name, k, tap_i(yy), tap_q(yy), tap_i(yx), tap_q(yx), CRX_TAPS - 1 - k, tap_i(xx), tap_q(xx),
                tap_i(xy), tap_q(xy));
       end
