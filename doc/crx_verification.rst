@@ -589,3 +589,59 @@ Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
 ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
 second), passing with every word equal to the model.
+
+The five tests below were added later and measured on the receiver RTL of
+commit 36af95e with the simulator, on their seeds in the test list, through
+``scripts/run_tests.py`` with two jobs. Every output word, register read and
+STATUS read by word equalled the model, and the latency was 31 cycles. In the
+same call every other ``crx_top_*`` test, ``crx_channel`` and ``crx_system``
+passed (37 runs). Verilator (``--binary --timing --assert``) ran the five at
+seed 1 and passed each in 1 to 16 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Result
+     - Words
+     - Time
+   * - crx_top_acquire_plus500 (1)
+     - pass: first locked output word at input word 8,545, held for 2,000
+       words, NCO at 500.1 MHz
+     - 10,544
+     - 23 s
+   * - crx_top_acquire_minus500 (2)
+     - pass: lock at input word 8,545, held, NCO at -500.0 MHz, one
+       disagreement
+     - 10,544
+     - 27 s
+   * - crx_top_singular (1)
+     - pass: staged taps read back at word 120, singularity at the release
+       of word 8,507, the Y-from-X taps applied from word 8,560 and equal to
+       the chapter's copy of the X taps, lock at input word 17,053 with X on
+       the Y polynomial and Y on the X polynomial (swap set)
+     - 17,852
+     - 27 s
+   * - crx_top_cross_writes (1)
+     - pass: all five crossings with the slip and the lock loss on the
+       commit word (8,704, 9,344, 10,112, 10,752, 11,456), snapshots and
+       IRQ_STATUS before and after the events of word 8,704 as the model
+       gives, relock after each crossing
+     - 12,069
+     - 29 s
+   * - crx_top_wait_step (1)
+     - pass: SYNC from the release of word 551, X locked alone at 571, a
+       quarter turn on X from word 585 unlocked it at the release of word
+       584, lock at input word 641, no unerased symbol in a wrong quadrant
+     - 1,240
+     - 18 s
+
+The state-by-word check was tried against a wrong timing assumption: with
+the state taken one cycle early, crx_top_cross_writes had 9 of 6,316 reads
+differ, and with it taken two cycles late, crx_top_wait_step had 3 of 626.
+
+These tests cross the register writes with the events at word level, as the
+model sees them. A snapshot or IRQ_STATUS clear in the very cycle of the
+slip or lock-loss event is checked only by the registers' unit testbench,
+which models cycles. crx_top_wait_step was not run against a design without
+the fix of RX9, so it is not shown to catch that fault.
