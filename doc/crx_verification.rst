@@ -237,8 +237,9 @@ false alarm has a stated probability.
 * The premise p >= the receiver's real quadrant error rate is checked: over
   4,000 or more judged symbols the measured rate must not exceed 0.05.
 * For every quarter-turn channel step the symbols from the one after the
-  step up to the next pilot are marked, on the stepped polarization only. Their unerased, wrong ones are
-  counted over all steps of a run and judged by the same binomial limit, so
+  step up to the next pilot are marked, on the stepped polarization only.
+  Their unerased, wrong ones are counted over all steps of a run and judged
+  by the same binomial limit, so
   a step near a region's end, which rotates only one or two symbols, is
   still caught when it recurs.
 * In the step test, the flags of the output words that hold a step's region
