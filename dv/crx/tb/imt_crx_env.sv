@@ -1,7 +1,8 @@
 // Receiver testbench environment
 
-// The model's acquisition and pilot state after the release of one word
-class imt_crx_release;
+// The model's acquisition and pilot state after the release of one word. A struct, not a class, because
+// creating an object in the environment's thread would move the channel's random draws
+typedef struct {
   int state;
   bit lock_gain;
   bit lock_loss;
@@ -10,7 +11,7 @@ class imt_crx_release;
   bit singular;
   bit reinit_y;
   bit out_locked[2];
-endclass
+} crx_release_t;
 
 class imt_crx_env;
   localparam int PRESET = 0;
@@ -43,7 +44,7 @@ class imt_crx_env;
   int                 release_delay = 24;
 
   // Model state after each release since the datapath reset, by released word
-  imt_crx_release     release_log[$];
+  crx_release_t       release_log[$];
 
   // STATUS reads checked against the release whose acquisition state the access cycle shows
   bit                 track_status;
@@ -360,8 +361,7 @@ class imt_crx_env;
 
   // Keep the model's state after the release that the last push made
   function void note_release();
-    imt_crx_release rel;
-    rel = new();
+    crx_release_t rel;
     rel.state = model.acq_unit.state;
     rel.lock_gain = model.acq_unit.lock_gain;
     rel.lock_loss = model.acq_unit.lock_loss;
