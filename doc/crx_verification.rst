@@ -593,11 +593,14 @@ second), passing with every word equal to the model.
 
 The five tests below were added later and measured on the receiver RTL of
 commit 36af95e with the simulator, on their seeds in the test list, through
-``scripts/run_tests.py`` with two jobs. Every output word, register read and
-STATUS read by word equalled the model, and the latency was 31 cycles. In the
-same call every other ``crx_top_*`` test, ``crx_channel`` and ``crx_system``
-passed (37 runs). Verilator (``--binary --timing --assert``) ran the five at
-seed 1 and passed each in 1 to 16 s.
+``scripts/run_tests.py`` with two jobs on a shared machine. Every output
+word, register read and STATUS read by word equalled the model, and the
+latency was 31 cycles. In the same call every other ``crx_top_*`` test,
+``crx_channel`` and ``crx_system`` passed (37 runs), and each of those 32
+runs printed the same counters, BER and region figures as on 36af95e itself,
+so the testbench changes left the channel's draws as they were. Verilator
+(``--binary --timing --assert``) ran the five at seed 1 and passed each in
+1 to 16 s.
 
 .. list-table::
    :header-rows: 1
@@ -608,14 +611,13 @@ seed 1 and passed each in 1 to 16 s.
      - Time
    * - crx_top_acquire_plus500 (1)
      - pass: first locked output word at input word 8,545, held for 2,000
-       words, NCO at 500.1 MHz
+       words, NCO at 500.0 MHz
      - 10,544
-     - 23 s
+     - 26 s
    * - crx_top_acquire_minus500 (2)
-     - pass: lock at input word 8,545, held, NCO at -500.0 MHz, one
-       disagreement
+     - pass: lock at input word 8,545, held, NCO at -500.2 MHz
      - 10,544
-     - 27 s
+     - 21 s
    * - crx_top_singular (1)
      - pass: staged taps read back at word 120, singularity at the release
        of word 8,507, the Y-from-X taps applied from word 8,560 and equal to
@@ -635,7 +637,7 @@ seed 1 and passed each in 1 to 16 s.
        quarter turn on X from word 585 unlocked it at the release of word
        584, lock at input word 641, no unerased symbol in a wrong quadrant
      - 1,240
-     - 18 s
+     - 26 s
 
 The state-by-word check was tried against a wrong timing assumption: with
 the state taken one cycle early, crx_top_cross_writes had 9 of 6,316 reads
