@@ -448,11 +448,11 @@ it.
      - Slip and lock loss of every crossing on word x in the model; counter
        snapshots, IRQ_STATUS and ``irq`` against the model at each quiet
        point; taps against the model; state by word
-   * - crx_top_wait_step
+   * - crx_top_wait_step, crx_top_wait_step_both
      - Identity channel at 30 dB sampled on time, CMA_WORDS 256. Pilots of
        Y sent turned for 8 words from 16 words after SYNC is entered, and
        once output X has locked alone, a quarter-turn step on X only (design
-       review RX9)
+       review RX9), or on the carrier of both polarizations
      - In the model, X locked and Y not at the release before the step's
        first pilot, and both unlocked after it, still in SYNC; no confirmed
        slip; no unerased locked symbol in a wrong quadrant, which at 30 dB
@@ -591,7 +591,7 @@ with the design, the model and every bound checker in about 5 minutes and
 ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
 second), passing with every word equal to the model.
 
-The five tests below were added later and measured on the receiver RTL of
+The six tests below were added later and measured on the receiver RTL of
 commit 36af95e with the simulator, on their seeds in the test list, through
 ``scripts/run_tests.py`` with two jobs on a shared machine. Every output
 word, register read and STATUS read by word equalled the model, and the
@@ -599,8 +599,8 @@ latency was 31 cycles. In the same call every other ``crx_top_*`` test,
 ``crx_channel`` and ``crx_system`` passed (37 runs), and each of those 32
 runs printed the same counters, BER and region figures as on 36af95e itself,
 so the testbench changes left the channel's draws as they were. Verilator
-(``--binary --timing --assert``) ran the five at seed 1 and passed each in
-1 to 16 s.
+(``--binary --timing --assert``) ran the first five at seed 1 and passed
+each in 1 to 16 s.
 
 .. list-table::
    :header-rows: 1
@@ -638,6 +638,10 @@ so the testbench changes left the channel's draws as they were. Verilator
        584, lock at input word 641, no unerased symbol in a wrong quadrant
      - 1,240
      - 26 s
+   * - crx_top_wait_step_both (1)
+     - pass: the same words with the step on both polarizations
+     - 1,240
+     - 10 s
 
 The state-by-word check was tried against a wrong timing assumption: with
 the state taken one cycle early, crx_top_cross_writes had 9 of 6,316 reads

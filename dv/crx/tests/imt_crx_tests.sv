@@ -956,17 +956,20 @@ class imt_crx_test_cross_writes extends imt_crx_test;
   endfunction
 endclass
 
-// A quarter-turn step on output X while X waits locked for Y in SYNC, Y held back by eight pilots sent turned
+// A quarter-turn step on output X, or a carrier step on both, while X waits locked for Y in SYNC, Y held back
+// by eight pilots sent turned
 class imt_crx_test_wait_step extends imt_crx_test;
   localparam int TURN_DELAY = 16;
   localparam int TURN_WORDS = 8;
 
+  bit both;
   int sync_word = -1;
   int x_lock_word = -1;
   int step_pilot = -1;
 
-  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif);
+  function new(string name, virtual imt_crx_if vif, virtual imt_crx_if twin_vif, bit both);
     super.new(name, vif, twin_vif);
+    this.both = both;
   endfunction
 
   // At 30 dB on an identity channel sampled on time no symbol decides in a wrong quadrant from noise, so a
@@ -1022,10 +1025,11 @@ class imt_crx_test_wait_step extends imt_crx_test;
     ev.word = env.ch.words_made + 1;
     ev.sample = 2 * ((chan.pilot_lane + 10) % CRX_SYMS);
     ev.angle_mdeg = 90000;
-    env.ch.add_pol_jump(ev, 0);
+    if (both) env.add_event(ev);
+    else env.ch.add_pol_jump(ev, 0);
     step_pilot = ev.sample <= 2 * chan.pilot_lane ? ev.word : ev.word + 1;
-    $display("%s: output X locked alone at the release of word %0d; %s on X only, first at pilot %0d", name,
-             x_lock_word, ev.describe(), step_pilot);
+    $display("%s: output X locked alone at the release of word %0d; %s on %s, first at pilot %0d", name,
+             x_lock_word, ev.describe(), both ? "both polarizations" : "X only", step_pilot);
   endtask
 
   // The model's X must still wait, unlocked by the step's first pilot, with Y not locked yet
@@ -1183,7 +1187,11 @@ function automatic imt_crx_test imt_crx_make_test(string name, virtual imt_crx_i
       return cross_writes_test;
     end
     "wait_step": begin
-      wait_step_test = new(name, vif, twin_vif);
+      wait_step_test = new(name, vif, twin_vif, 0);
+      return wait_step_test;
+    end
+    "wait_step_both": begin
+      wait_step_test = new(name, vif, twin_vif, 1);
       return wait_step_test;
     end
     "long": begin
