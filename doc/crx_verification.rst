@@ -599,8 +599,8 @@ latency was 31 cycles. In the same call every other ``crx_top_*`` test,
 ``crx_channel`` and ``crx_system`` passed (37 runs), and each of those 32
 runs printed the same counters, BER and region figures as on 36af95e itself,
 so the testbench changes left the channel's draws as they were. Verilator
-(``--binary --timing --assert``) ran the first five at seed 1 and passed
-each in 1 to 16 s.
+(``--binary --timing --assert``) ran all six at seed 1 and passed each in 1
+to 16 s.
 
 .. list-table::
    :header-rows: 1
