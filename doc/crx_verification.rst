@@ -598,7 +598,10 @@ word, register read and STATUS read by word equalled the model, and the
 latency was 31 cycles. In the same call every other ``crx_top_*`` test,
 ``crx_channel`` and ``crx_system`` passed (37 runs), and each of those 32
 runs printed the same counters, BER and region figures as on 36af95e itself,
-so the testbench changes left the channel's draws as they were. Verilator
+so the testbench changes left the channel's draws as they were. On the RTL
+of a3a55e8, which changed the register reset rule, all 38 runs passed again
+with the same figures for the six, each in 7 to 11 s on a less loaded
+machine. Verilator
 (``--binary --timing --assert``) ran all six at seed 1 and passed each in 1
 to 16 s.
 
