@@ -66,7 +66,9 @@ tap is computed when the run is configured.
      - Sample 2j of symbol lane j is taken at symbol time j plus the
        sampling phase (0 to 0.999 symbol, drawn per run)
 
-Events are placed at a sample of an output word:
+Events are placed at a sample of an output word. The last two draw no
+random numbers, so a run that does not use them draws the same channel as
+before they existed.
 
 .. list-table::
    :header-rows: 1
@@ -86,6 +88,12 @@ Events are placed at a sample of an output word:
    * - Saturation
      - The converter input gain is raised (150 to 400%) for a number of
        words
+   * - Phase jump of one polarization
+     - As a phase jump, but on the channel's output X or Y only. On the
+       identity channel this turns one equalizer output alone
+   * - Turned pilots
+     - The pilots of one polarization in a span of transmit words are sent
+       turned by a quarter, which holds back the PRBS lock of that output
 
 Generator self-test
 ~~~~~~~~~~~~~~~~~~~
@@ -202,6 +210,12 @@ Scoreboard checks
      - Below
    * - Gap check
      - The twin receiver's output word o equals the main receiver's word o
+   * - State by word
+     - In tests that ask for it, STATUS is read back to back. The
+       acquisition state of each read equals the model's state after the
+       last release that its access cycle can show. The release of word w
+       comes 24 cycles after input word w + 5 is accepted and the state
+       changes one cycle later, from the chapters' stage latencies
 
 Rotated symbols
 ~~~~~~~~~~~~~~~
@@ -222,8 +236,9 @@ false alarm has a stated probability.
 * The premise p >= the receiver's real quadrant error rate is checked: over
   4,000 or more judged symbols the measured rate must not exceed 0.05.
 * For every quarter-turn channel step the symbols from the one after the
-  step up to the next pilot are marked. Their unerased, wrong ones are
-  counted over all steps of a run and judged by the same binomial limit, so
+  step up to the next pilot are marked, on the stepped polarization only.
+  Their unerased, wrong ones are counted over all steps of a run and judged
+  by the same binomial limit, so
   a step near a region's end, which rotates only one or two symbols, is
   still caught when it recurs.
 * In the step test, the flags of the output words that hold a step's region
@@ -410,6 +425,43 @@ it.
        ``+phase_msym=N`` gives in thousandths of a symbol (design review
        RX4)
      - Lock within 40,000 words; long run
+   * - crx_top_acquire_plus500, crx_top_acquire_minus500
+     - From reset at 16 dB, a random polarization state, DGD 30 ps,
+       200 kHz and an offset of exactly +500 or -500 MHz
+     - Lock within 40,000 words, held for 2,000 words; state by word
+   * - crx_top_singular
+     - FREEZE and singular taps (hyx equal to hxx, hyy equal to hxy) loaded
+       before word 0 at 20 dB on a random static state, the freeze cleared
+       from word 128. Both outputs then stay equal through CMA, lock on one
+       polynomial, and the pilot unit finds the singularity (design review
+       RX11)
+     - Applied taps equal to the staged ones at word 120; exactly one
+       singularity in the model; at a quiet point between the update that
+       applies the Y-from-X copy and the next one, every tap against the
+       model and hyy[k], hyx[k] against conj(hxx[8-k]), -conj(hxy[8-k]);
+       lock with PILOT_STATUS showing the two polynomials; state by word
+   * - crx_top_cross_writes
+     - After lock at 22 dB, LOSS_LIMIT 1 and CMA_WORDS 128, then five
+       crossings, each a 50 degree step at sample 0 of word x + 1 with x a
+       commit word, so that the slip is confirmed and lock is lost at the
+       release of word x. The writes: a setting (LLR_GAIN) committed at x,
+       with a counter snapshot, an IRQ_STATUS clear and an IRQ_MASK write
+       at a quiet point just before and just after the events of word x;
+       FREEZE committed at x; a tap load committed at x of the frozen taps
+       read back and changed by one step; HOLD_CMA committed at x; RESTART
+       committed at x
+     - Slip and lock loss of every crossing on word x in the model; counter
+       snapshots, IRQ_STATUS and ``irq`` against the model at each quiet
+       point; taps against the model; state by word
+   * - crx_top_wait_step, crx_top_wait_step_both
+     - Identity channel at 30 dB sampled on time, CMA_WORDS 256. Pilots of
+       Y sent turned for 8 words from 16 words after SYNC is entered, and
+       once output X has locked alone, a quarter-turn step on X only (design
+       review RX9), or on the carrier of both polarizations
+     - In the model, X locked and Y not at the release before the step's
+       first pilot, and both unlocked after it, still in SYNC; no confirmed
+       slip; no unerased locked symbol in a wrong quadrant, which at 30 dB
+       noise alone does not cause; state by word
    * - crx_top_los_return
      - 8,000 words of loss of signal, then the signal at -500 MHz (design
        review RX3)
@@ -692,3 +744,68 @@ Verilator (``--binary --timing --assert``) builds the top-level testbench
 with the design, the model and every bound checker in about 5 minutes and
 ran crx_top_static at seed 1 in 2 to 6 s (about 1,000 to 2,500 words per
 second), passing with every word equal to the model.
+
+The six tests below were added later and measured on the receiver RTL of
+commit 36af95e with the simulator, on their seeds in the test list, through
+``scripts/run_tests.py`` with two jobs on a shared machine. Every output
+word, register read and STATUS read by word equalled the model, and the
+latency was 31 cycles. In the same call every other ``crx_top_*`` test,
+``crx_channel`` and ``crx_system`` passed (37 runs), and each of those 32
+runs printed the same counters, BER and region figures as on 36af95e itself,
+so the testbench changes left the channel's draws as they were. On the RTL
+of a3a55e8, which changed the register reset rule, all 38 runs passed again
+with the same figures for the six, each in 7 to 11 s on a less loaded
+machine. Verilator
+(``--binary --timing --assert``) ran all six at seed 1 and passed each in 1
+to 16 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Result
+     - Words
+     - Time
+   * - crx_top_acquire_plus500 (1)
+     - pass: first locked output word at input word 8,545, held for 2,000
+       words, NCO at 500.0 MHz
+     - 10,544
+     - 26 s
+   * - crx_top_acquire_minus500 (2)
+     - pass: lock at input word 8,545, held, NCO at -500.2 MHz
+     - 10,544
+     - 21 s
+   * - crx_top_singular (1)
+     - pass: staged taps read back at word 120, singularity at the release
+       of word 8,507, the Y-from-X taps applied from word 8,560 and equal to
+       the chapter's copy of the X taps, lock at input word 17,053 with X on
+       the Y polynomial and Y on the X polynomial (swap set)
+     - 17,852
+     - 27 s
+   * - crx_top_cross_writes (1)
+     - pass: all five crossings with the slip and the lock loss on the
+       commit word (8,704, 9,344, 10,112, 10,752, 11,456), snapshots and
+       IRQ_STATUS before and after the events of word 8,704 as the model
+       gives, relock after each crossing
+     - 12,069
+     - 29 s
+   * - crx_top_wait_step (1)
+     - pass: SYNC from the release of word 551, X locked alone at 571, a
+       quarter turn on X from word 585 unlocked it at the release of word
+       584, lock at input word 641, no unerased symbol in a wrong quadrant
+     - 1,240
+     - 26 s
+   * - crx_top_wait_step_both (1)
+     - pass: the same words with the step on both polarizations
+     - 1,240
+     - 10 s
+
+The state-by-word check was tried against a wrong timing assumption: with
+the state taken one cycle early, crx_top_cross_writes had 9 of 6,316 reads
+differ, and with it taken two cycles late, crx_top_wait_step had 3 of 626.
+
+These tests cross the register writes with the events at word level, as the
+model sees them. A snapshot or IRQ_STATUS clear in the very cycle of the
+slip or lock-loss event is checked only by the registers' unit testbench,
+which models cycles. crx_top_wait_step was not run against a design without
+the fix of RX9, so it is not shown to catch that fault.

@@ -20,6 +20,7 @@ class imt_crx_test;
   bit                 expect_lock = 1;
   bit                 expect_hold = 1;
   int                 status_every = 64;
+  bit                 track_status;
   int                 latency_required = -1;
   int                 lock_lead = 6;
   int                 min_twin_words = 100;
@@ -70,6 +71,10 @@ class imt_crx_test;
   virtual function void after_lock(int next_word);
   endfunction
 
+  // Register writes after the reset and before the first word
+  virtual task setup();
+  endtask
+
   // Work in parallel with the traffic
   virtual task traffic();
   endtask
@@ -88,6 +93,7 @@ class imt_crx_test;
     env = new(vif, twin_vif, chan);
     env.sb.latency_required = latency_required;
     env.lock_lead = lock_lead;
+    env.track_status = track_status;
     env.words_to_send = words;
     env.drv.gap_percent = gap_percent;
     env.drv.gap_max = gap_max;
@@ -115,6 +121,7 @@ class imt_crx_test;
     if ($value$plusargs("bps_limit=%d", setting)) env.apb.write(CRX_REG_PHASE, setting);
     if ($value$plusargs("pilot_reg=%h", setting)) env.apb.write(CRX_REG_PILOT, setting);
     if ($value$plusargs("adapt_reg=%h", setting)) env.apb.write(CRX_REG_ADAPT, setting);
+    setup();
     start_cycle = env.cycle;
     start_time = $time;
     env.drv.enabled = 1;
@@ -147,11 +154,18 @@ class imt_crx_test;
     $finish;
   endtask
 
-  // Read the acquisition state now and then, unchecked, for the mode coverage
+  // Read the acquisition state now and then for the mode coverage; with track_status, back to back, each read
+  // checked against the model's state of the last release that its access cycle can show
   task poll_status();
     int next;
+    imt_crx_apb_request r;
     next = status_every;
     while (!stop_polling) begin
+      if (track_status) begin
+        r = env.apb.post(0, CRX_REG_STATUS, 0);
+        wait (r.done || stop_polling);
+        continue;
+      end
       env.wait_cycles(8);
       if (env.accepted_words >= next) begin
         void'(env.apb.post(0, CRX_REG_STATUS, 0));
@@ -195,6 +209,66 @@ class imt_crx_test;
     env.apb.read(CRX_REG_INPUT, value, 1);
   endtask
 
+  // Stop the input after its first k words and wait for a quiet point; the model and the design have then
+  // released exactly the words up to k - 6
+  task hold_at(int k);
+    if (env.drv.presented >= k) begin
+      $error("%s: the input cannot stop after word %0d, %0d words are already presented", name, k,
+             env.drv.presented);
+      return;
+    end
+    env.drv.pause_after[k] = 64;
+    while (env.drv.presented < k) env.wait_cycles(1);
+    env.drv.enabled = 0;
+
+    // Let the last word presented be accepted first, so that the quiet point is a new one
+    env.wait_cycles(2);
+    while (!env.quiet) env.wait_cycles(1);
+  endtask
+
+  task resume();
+    env.drv.enabled = 1;
+  endtask
+
+  // Snapshot the counters at a quiet point and read them against the model
+  task snapshot_counts();
+    bit [31:0] value;
+    string text;
+    text = "";
+    env.apb.write(CRX_REG_CNT_CTRL, 32'h1 << CRX_CNT_CTRL_SNAP);
+    for (int n = 0; n < CRX_COUNTERS; n++) begin
+      env.apb.read(CRX_REG_CNT_BASE + 12'(4 * n), value, 1);
+      text = {text, $sformatf(" %0d", value)};
+    end
+    $display("%s: counters at word %0d:%s", name, env.accepted_words, text);
+  endtask
+
+  // Read all applied taps through TAP_INDEX and TAP_DATA, each read checked against the model if asked
+  task read_taps(output bit [31:0] taps[CRX_TAP_COUNT], input bit check);
+    for (int i = 0; i < CRX_TAP_COUNT; i++) begin
+      env.apb.write(CRX_REG_TAP_INDEX, i);
+      env.apb.read(CRX_REG_TAP_DATA, taps[i], check);
+    end
+  endtask
+
+  // Signed I and Q of a TAP_DATA or TAP_STAGE word
+  static function int tap_i(bit [31:0] value);
+    return $signed(value[11:0]);
+  endfunction
+
+  static function int tap_q(bit [31:0] value);
+    return $signed(value[27:16]);
+  endfunction
+
+  static function bit [31:0] tap_word(int value_i, int value_q);
+    return {4'd0, 12'(value_q), 4'd0, 12'(value_i)};
+  endfunction
+
+  // Wait until the model has released word w
+  task wait_release(int w);
+    while (env.release_log.size() <= w) env.wait_cycles(1);
+  endtask
+
   // Slip counter as the model sees it at the end
   function int model_slips();
     return env.model.read_register(CRX_REG_CNT_BASE + 12'(4 * CRX_CNT_SLIPS));
@@ -210,6 +284,9 @@ class imt_crx_test;
     env.sb.report();
     $display("%s: %0d input words accepted, %0d dropped in reset, %0d lock checks, %0d register checks", name,
              env.accepted_words, env.dropped_in_reset, env.lock_checks, env.register_checks);
+    if (track_status)
+      $display("%s: %0d STATUS reads checked against the model's state by word, %0d differ", name,
+               env.status_checks, env.status_mismatches);
     if (env.twin_vif != null)
       $display("%s: %0d twin words compared, %0d differ, %0d gaps", name, env.twin_compared, env.twin_mismatches,
                env.twin_drv.gaps_made);
@@ -244,6 +321,11 @@ class imt_crx_test;
       failures++;
       $error("%s: the receiver never released aligned locked words, so the transmitted-symbol checks did not run",
              name);
+    end
+    if (track_status && (env.status_checks < words / 4 || env.status_mismatches > 0)) begin
+      failures++;
+      $error("%s: %0d STATUS reads checked against the model's state by word, %0d differ", name, env.status_checks,
+             env.status_mismatches);
     end
     if (env.twin_vif != null && env.twin_compared < min_twin_words) begin
       failures++;
