@@ -27,15 +27,29 @@ annotated sources (``annotated/``) beside it.
      - Effect
    * - ``JOBS``
      - Processor slots of the call (``--jobs``), the number of cores by
-       default. A build takes ``COVERAGE_THREADS`` slots and a run takes one.
+       default. Verilating a testbench takes one slot, compiling its C++
+       takes up to ``COVERAGE_THREADS`` of the free slots, and a run takes
+       one.
    * - ``COVERAGE_THREADS``
-     - Threads of one build (``--threads``), 4 by default and never more
-       than ``JOBS``. They compile the C++ of one testbench in parallel.
+     - Most jobs of one C++ compile (``--threads``), 4 by default and never
+       more than ``JOBS``.
    * - ``COVERAGE_SKIP``
      - Tests left out (``--skip``), names or prefixes ending in ``*``. By
        default the throughput runs (``top_long*``), top_zero_rows1 to
-       top_zero_rows7 and top_zero_mag4. ``make coverage-full`` leaves out
-       the throughput runs alone.
+       top_zero_rows7 and top_zero_mag4, and the receiver's tests
+       (``crx_*``). ``make coverage-full`` leaves out the throughput runs
+       and the receiver's tests.
+   * - ``COVERAGE_CRX_RUNS``
+     - List of the receiver's runs (``--add-list``),
+       ``dv/coverage/crx_runs.list`` by default, in the format of
+       ``dv/tests.list``. Its runs are added whatever ``COVERAGE_SKIP``
+       says, with their plusargs after those of the test's ``.args`` file.
+       ``COVERAGE_FULL_CRX_RUNS`` names the list of ``make coverage-full``,
+       the same one by default.
+   * - ``COVERAGE_PLANS``
+     - Test plans whose "Cover points" table is required (``--plan``),
+       ``doc/verification.rst`` by default. A plan without that section
+       fails the call.
    * - ``--test-logs DIR``
      - Logs of ``make test`` (``$(BUILD_DIR)/sim`` by default). The cover
        points of a test that is left out and named in the test plan are read
@@ -47,8 +61,12 @@ annotated sources (``annotated/``) beside it.
      - Counts again from the runs of the last call without building or
        running.
 
-The testbenches are built first, the top level first, and runs fill the
-slots that the next build cannot use yet. No process of the calls in Results
+The testbench with the most runs, the top level, is verilated first. A
+compile goes ahead of a verilation and a verilation ahead of a run, and a
+compile starts on the free slots it finds, so no slot waits for a build. In the
+2-processor CI run of commit 36af95e the front end took 184 s of the 510 s
+that the FEC's top level took to build, on one thread, and the C++ compile
+the rest. No process of the calls in Results
 has passed 1.3 GB, so two builds of 4 threads and the runs beside them stay
 well under 16 GB.
 
@@ -69,6 +87,12 @@ same lines and branch arms as top_zero_rows0, at other start rows, so
 commit cb5061a without them counted the same 869 of 870 lines and 628 of 628
 branch arms as the call with all 48 runs in Results. Their cover
 points still count, from their runs in ``make test``.
+
+The report ends with a table of the merged runs, longest first, that gives
+the points each run hits, the points that no other run hits and the rows of
+the test plans that name its test. Use it to find a run that adds nothing
+before you leave one out of ``make coverage``. A run left out stays in
+``make coverage-full``, and the README says why it was left out.
 
 What is counted
 ---------------
