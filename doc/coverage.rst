@@ -398,15 +398,15 @@ the hold, which no top-level run reaches. The top-level runs alone reached
 No receiver code is excluded.
 
 ``make coverage JOBS=2 COVERAGE_SKIP='*' COVERAGE_PLANS=doc/crx_verification.rst``
-on commit c3cf6bf, pinned to 6 processors of the shared machine beside
-the work of others, runs the receiver's list alone. It took 480 s of wall
-time and 652 processor seconds (632 user, 21 system), and no process passed
-907 MB. The builds took 166 s (``tb_crx_top``), 41 s (``tb_crx_regs``) and
-90 s (``tb_crx_pilot``), the 21 runs up to 28 s each. All 21 runs passed,
-every one of the 61 required receiver cover points was hit, and the call
-passed with the figures below. Two earlier calls with 18 runs of the list
-took 597 s and 662 s at a load average of 20 to 35, with the same figures but for the
-six lines that the register unit gained with review findings RX13 and
+on commit 1d90327, pinned to 6 processors of the shared machine at a load
+average of 10 to 15 from other work, runs the receiver's list alone. It took
+331 s of wall time and 560 processor seconds (540 user, 20 system), and no
+process passed 908 MB. The builds took 176 s (``tb_crx_top``), 40 s
+(``tb_crx_regs``) and 47 s (``tb_crx_pilot``), the 19 runs up to 15 s each.
+All 19 runs passed, every one of the 61 required receiver cover points was
+hit, and the call passed with the figures below. Earlier calls on longer
+lists took 480 s to 662 s at loads of up to 35, with the same figures but for
+the six lines that the register unit gained with review findings RX13 and
 RX14 in between.
 
 .. list-table::
