@@ -377,9 +377,12 @@ yet and the finding stands in the README's known issues.
        its rotation while it waits, and a miss clears its lock and run, so
        it must lock again. The sync pair is then checked for both outputs.
      - ``crx_pilot`` (scenario wait_step: the reviewer's case, five unerased
-       symbols in a wrong quadrant before the fix, none after it). A
-       top-level step placed between the two outputs' locks is not in the
-       suite
+       symbols in a wrong quadrant before the fix, none after it), and
+       ``crx_top_wait_step`` and ``crx_top_wait_step_both`` at the top
+       level (a quarter turn on X, or on both polarizations, while X waits
+       locked for Y: X unlocked by the step and relocked before the sync,
+       no unerased symbol in a wrong quadrant, every word equal to the
+       model)
    * - RX10
      - Three changes of the chapters reached the RTL but not the reference
        model: pilot corners from 1.5 L (the model still takes 2 L), the
@@ -425,12 +428,15 @@ yet and the finding stands in the README's known issues.
        singularity at the release of word 8,507, acquisition timeout at
        16,383, a second singularity at 24,891, no lock in 26,000 words, and
        the testbench's own reading of the acquisition rules equal to the
-       RTL at every release. A
-       top-level acquisition at a polarization state that makes CMA
-       singular is also needed, since no top-level test reaches a
-       singularity. ``crx_pilot`` (scenario singular_reset_settings, which
-       fails with ACQ_TIMEOUT 16,384) now shows it; the top-level case is
-       not in the suite (known issues)
+       RTL at every release. ``crx_pilot`` (scenario
+       singular_reset_settings, which fails with ACQ_TIMEOUT 16,384) shows
+       it, and ``crx_top_singular`` reaches a singularity at the top level
+       from singular taps loaded while frozen: singularity at the release
+       of word 8,507, Y taps re-initialized from X, lock at word 17,053 on
+       both polynomials, every word, tap and counter equal to the model.
+       No channel state is known that drives CMA from the initialized taps
+       into a singularity, so the repeated timeout itself is shown in the
+       pilot unit testbench only
    * - RX12
      - The CMA count leaves loss-of-signal words out, but the acquisition
        count that ACQ_TIMEOUT (16,384) compares with still counts them. With
@@ -484,9 +490,12 @@ yet and the finding stands in the README's known issues.
        of the reset values, and an access in the first cycle after the
        reset; the same testbench fails on the RTL before the fix), and the
        bound checker's commit assertions, which now run through presetn.
-       The top-level runs against the model, ``crx_top_resets`` with
-       presetn between the adaptation's copy and the load word of a
-       committed tap load and its twin with gaps, are not in the suite yet
+       At the top level, ``crx_top_preset`` puts presetn at interval words
+       4, 22 and 44 after an LLR_GAIN change and between the adaptation's
+       copy and the load word of a committed tap load, with a twin
+       receiver fed with random gaps: every word and read equal to the
+       model and between the twins, the taps read back as staged (it fails
+       on the RTL before the fix)
    * - RX14
      - The locked frequency loop has a loop gain of K = 2.62 / 2^SLOPE_GAIN
        and applies the update of interval k from interval k+2, so the
@@ -504,7 +513,9 @@ yet and the finding stands in the README's known issues.
        with FREQ_LOOP 0x00400013: lock at word 8,544, lost at 9,470, the
        model in agreement. With 0x00400003 lock is lost at 8,864. With
        0x00400023 and the reset value 0x00400043 lock holds to the end of
-       the run
+       the run. ``crx_top_slope_min`` writes 0x00400003 and 0x00400013: both
+       read back with SLOPE_GAIN 2 and lock holds (it fails on the RTL
+       before the fix)
    * - RX15
      - The interface chapter states the commit rule in port terms (a write
        commits at the first multiple of 64 whose predecessor was accepted
@@ -518,9 +529,10 @@ yet and the finding stands in the README's known issues.
      - Low
      - The interface chapter now gives the rule from the input unit's word,
        as the registers chapter does.
-     - ``crx_regs`` (every commit edge checked against in_valid and in_tag).
-       A top-level case with writes in cycles a-1 to a+3 around word 63 and
-       word 0 is not in the suite
+     - ``crx_regs`` (every commit edge checked against in_valid and in_tag),
+       and ``crx_top_commit_edges`` (writes in cycles a-1 to a+3 around the
+       acceptance of word 0 and of word 63, each commit word equal to the
+       model and to the rule)
    * - RX16
      - The interface and registers chapters give ``irq`` as the OR of
        IRQ_STATUS and IRQ_MASK. Read literally, IRQ_MASK 0x01 with no event
