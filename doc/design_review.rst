@@ -266,9 +266,12 @@ corners accepted from 1.5 L, CMA_WORDS 8192, and loss-of-signal words left
 out of the CMA count (RX9 to RX16). Four later changes were reviewed the
 same way: the register reset that reaches the settings only through a
 commit, ``crx_lock`` delayed to the output words, weak pilots that agree
-between valid ones, and the deeper frequency detector (RX17 to RX19). Each
-finding holds for the plan or the specification as it stood. Where the fix column says so, the fix is not made
-yet and the finding stands in the README's known issues.
+between valid ones, and the deeper frequency detector (RX17 to RX19). The
+frequency detector's full gain counted over updates made with the signal
+present came after that review and was read, but not worked through case
+by case. Each finding holds for the plan or the specification as it stood.
+Where the fix column says so, the fix is not made yet and the finding stands
+in the README's known issues.
 
 .. list-table::
    :header-rows: 1
