@@ -218,21 +218,24 @@ it does not meet yet are in its known issues.
   frozen and Y-from-X re-initialization on a singularity.
 - Carrier frequency loop: fourth-power detector with a serial CORDIC before
   lock and the phase-search slope after it, held on loss of signal and at
-  low detector magnitude, increment saturating at 1/8 cycle per symbol.
+  low detector magnitude, at full gain for the first 64 updates made with
+  the signal present, increment saturating at 1/8 cycle per symbol.
 - Blind phase search of 32 test phases with a three-word window, unwrap and
   a metric outlier flag.
 - Pilot unit: lane search and whole-symbol alignment per output
   polarization, self-synchronizing PRBS checkers under every rotation and
   polynomial, polarization swap and singularity, quadrant tracking with
-  slip confirmation, and erasure of the 20-symbol regions between pilots
-  that no pilot vouches for.
+  slip confirmation, weak pilots (a component below 1.5 L) taken as
+  agreeing between agreeing valid pilots, and erasure of the 20-symbol
+  regions between pilots that no pilot vouches for.
 - Acquisition states CMA, LANE, SYNC and LOCKED with timeouts, loss limit
   and forced modes.
 - Demapper with a noise estimate over 1,024 data symbols, a table
   reciprocal, max-log 16QAM LLRs saturated to +-15, pilot removal and erase
   flags in the FEC's format.
 - Every loop defined in words, so the outputs depend on the word sequence
-  and the commit words of register writes only, never on valid gaps.
+  and the commit words of register writes only, never on valid gaps. A
+  register reset reaches the settings through a commit too.
 - Constant latency: output word w leaves 31 cycles after input word w+5 is
   accepted, 36 cycles after word w with gap-free input.
 
@@ -245,7 +248,7 @@ it does not meet yet are in its known issues.
 | Interrupt | `irq` | Level, sticky status and mask |
 | Sample in | `crx_in_valid`, `crx_in_x[671:0]`, `crx_in_y[671:0]` | 42 complex 8-bit samples per polarization, no backpressure, gaps allowed |
 | LLR out | `crx_out_valid`, `crx_out_llr[799:0]`, `crx_out_erase[7:0]` | The FEC's `rx_in_valid`, `rx_in_llr` and `rx_in_erase` |
-| Status | `crx_lock` | Acquisition state LOCKED |
+| Status | `crx_lock` | The word on `crx_out` was released in LOCKED; every word that leaves while it is low is erased whole |
 
 The receiver's specification is `doc/crx_interface.rst` (ports, signal
 format, latency, error cases, resets), `doc/crx_registers.rst` and the
@@ -257,8 +260,11 @@ in `doc/crx_verification.rst` and the accuracy runs in
 
 `make ci` lints, elaborates and tests the receiver beside the FEC: its unit,
 model and top-level tests are in `dv/tests.list`, its Python checks (pilot
-sequences, constant tables, LLR formulas and a short floating-point run) in
-`make pycheck`, and its 30 mutants in `make mutants`. These receiver targets
+sequences, constant tables, LLR formulas, a short floating-point run and
+the phase search's share of the penalty) in
+`make pycheck`, its coverage runs (`dv/coverage/crx_runs.list`) and cover
+points in `make coverage`, its proofs in `make formal`, and its 30 mutants
+in `make mutants`. These receiver targets
 run outside CI: `make synth-crx` (the whole receiver), `make crx-accuracy`
 (the floating-point model's curves) and `make crx-accuracy-rtl` (the RTL's
 BER curves on AWGN and the reference channel and the tracking point, about
