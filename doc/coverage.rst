@@ -481,6 +481,20 @@ RX14 in between.
      - 97.9 (699 of 714)
      - met
 
+Six directed runs were added to the list after that call: the singularity
+test, the test that crosses each register write kind with a forced slip
+and a lock loss, the wait-step test, acquisition at +500 MHz, and
+``crx_top_los_return`` seed 1, whose Verilator draw had lost lock after the
+relock until the frequency detector's full gain was counted over updates
+made with the signal present. The same call on the merged receiver with
+these 24 runs, at 4 jobs on 6 processors of the shared machine, took 432 s
+of wall time. Every run passed, the figures above were unchanged but for
+``imt_crx_acq`` (100.0% of lines, 92.9% of branch arms) and
+``imt_crx_nco`` (98.6% and 93.3%), and the points that the added runs reach
+(the singularity from a directed test, the crossings with a slip and a
+lock loss, the hold of CMA) are now required in the chapter "Receiver
+verification plan".
+
 The target is per unit, so two files below 90% do not miss it:
 ``imt_crx_adapt_grad.v`` (88.2% of its lines) and ``imt_crx_nco_loop.v``
 (85.5% of its branch arms). The code not reached is listed below. All of it

@@ -586,7 +586,9 @@ require one hit.
    * - acq_rule.restart, acq_rule.freq_reload, reg_cross.restart.quiet.held, reg_cross.refused.quiet.held, reg_cross.refused.disagree.loss, reg_cross.setting.slip.loss, pslverr.write_unmapped, pslverr.write_read_only, pilot_lane.x.delay1, pilot_lane.y.next_word, erase.previous_word, erase.saturation, lock_loss.restart, acq_rule.lane_fail, los.lane, mode.freeze_unlocked
      - crx_top_random
    * - pol.singularity, acq_rule.singularity, acq_transition.sync_cma
-     - crx_top_los_return
+     - crx_top_los_return, crx_top_singular
+   * - reg_cross.restart.slip.loss, reg_cross.hold.slip.loss, reg_cross.freeze.slip.loss, reg_cross.tap_load.slip.loss, lock_loss.hold, mode.hold_cma, mode.hold_cma_entered
+     - crx_top_cross_writes
 
 The step test makes twelve slips at each SLIP_CONFIRM, and each slip erases
 a region. The sample slip runs count their disagreements up to the lock loss
@@ -613,17 +615,10 @@ the coverage build.
      - The acquisition tests at +500 and -500 MHz from reset, at a timeout
        shorter than the acquisition. Today only the ``crx_pilot`` unit
        testbench takes these rules
-   * - lock_loss.hold, mode.hold_cma, mode.hold_cma_entered
-     - The register-event crossing test, with HOLD_CMA written while
-       locked and released again. Today a restart while locked is met only
-       by chance in a drawn scenario
-   * - reg_cross.restart.slip.loss, reg_cross.hold.slip.loss, reg_cross.freeze.slip.loss, reg_cross.tap_load.slip.loss, reg_cross.refused.slip.loss
-     - The register-event crossing test. Around the setting write of
-       ``crx_top_cross`` the model counts a disagreement and a lock loss,
-       but no confirmed slip
-   * - pol.singularity in a directed test
-     - The singularity test. Today a singularity is met by chance on the
-       way to lock in ``crx_top_los_return`` seed 3
+   * - reg_cross.refused.slip.loss
+     - The register-event crossing test, with a refused tap load among its
+       crossings. ``crx_top_cross_writes`` crosses the other write kinds
+       with a confirmed slip and a lock loss
    * - pilot_lane.x.delay2, pilot_lane.y.delay2, pilot_lane.x.next_word
      - ``crx_top_acquire_principal`` at sampling phases (``+phase_msym``)
        that part the outputs by two symbols, and with the pilot near lane 20
