@@ -12,9 +12,9 @@ never gets a correction back.
 
 Every word enters a delay line of CRX_PILOT_DELAY (4) words. Word w is
 released when word w+4 arrives, and every decision of the unit is made at a
-release. The pilots of words w+1, w+2 and w+3 are then already in the line,
-which is what lets a slip be confirmed before the words around it leave. The
-delay does not depend on any setting.
+release. The pilots of words w+1 to w+4 are then in the line (word w+4 has
+just entered it), which is what lets a slip be confirmed before the words
+around it leave. The delay does not depend on any setting.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,9 @@ acquisition unit, synthesized together alone at 2.5 ns at the slow corner
 (``tools/synth_top.sh`` with a wrapper of the two that is not kept), leave
 289 ps of slack before layout and 29 ps in the layout estimate, on a path
 into the acquisition counter. The same run on the units without the
-weak-pilot rule of section Tracking gave 233 ps and 32 ps.
+weak-pilot rule of section Tracking gave 233 ps and 32 ps. Both runs predate
+weak confirming pilots and the read of pilot w+4, and synthesis has not been
+run again since.
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +130,7 @@ a predicted one is n = (c_received - c_predicted) mod 4, so that the
 received pilot is the predicted one times i^n. Every pilot has a corner and
 a rotation, valid or not. A pilot that is not valid is called weak. The PRBS
 checkers never take a weak pilot as correct, and section Tracking says when
-a weak pilot agrees with the tracked quadrant.
+a weak pilot agrees with the tracked quadrant or confirms a slip.
 
 Quadrant correction q (0..3) turns a symbol by ``exp(-i pi q/2)``:
 
@@ -281,18 +283,24 @@ its quadrant T_p takes r_p at pilots w and w+1, and both pilots count as
 agreeing. From the next release on, S is LOCKED and the tracker runs.
 
 At a LOCKED release w the decision pilot is pilot w+1. For each output, let
-T be its quadrant at pilot w and q1, q2, q3 the rotations of pilots w+1,
-w+2, w+3 against their predictions, minus T, mod 4. With C the local
-SLIP_CONFIRM:
+T be its quadrant at pilot w and q1, q2, q3, q4 the rotations of pilots
+w+1, w+2, w+3, w+4 against their predictions, minus T, mod 4. Pilot w+j
+(j = 2 or 3) confirms a rotation q1 when qj = q1 and either pilot w+j is
+valid, or pilot w+j+1 is valid with q(j+1) = q1. With C the local
+SLIP_CONFIRM, the decision at pilot w+1 is:
 
 * q1 = 0 and pilot w+1 valid: the pilot agrees, and T stays.
-* q1 = 0, pilot w+1 weak, the decision at pilot w an agreement, and pilot
-  w+2 valid with q2 = 0: the pilot agrees, and T stays.
-* q1 nonzero, pilot w+1 valid, and q1 equal to q2 with pilot w+2 valid if
-  C >= 2, and to q3 with pilot w+3 valid if C = 3: a slip is confirmed at
-  pilot w+1, and T becomes T + q1 from pilot w+1 on.
-* otherwise: a disagreement at pilot w+1, and T stays. A weak pilot w+1
-  is therefore never a slip, also with C = 1.
+* q1 = 0, pilot w+1 weak, the decision at pilot w an agreement or a slip,
+  and pilot w+2 valid with q2 = 0: the pilot agrees, and T stays.
+* q1 nonzero, pilot w+1 valid, pilot w+2 confirming q1 if C >= 2, and
+  pilot w+3 confirming q1 if C = 3: a slip is confirmed at pilot w+1, and
+  T becomes T + q1 from pilot w+1 on.
+* otherwise: a disagreement at pilot w+1, and T stays.
+
+A weak pilot w+1 is therefore never a slip, also with C = 1. Pilot w+4 is
+read only to confirm a weak pilot w+3 at C = 3. When pilot w+2 and w+3 are
+both weak, pilot w+3 cannot help pilot w+2, so no slip is confirmed at
+C = 3.
 
 The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
 15 dB about one pilot component in 2,400 falls below 1.5 L through noise and
@@ -300,13 +308,24 @@ phase error, while its signs stay right, and the two erased regions (up to 340
 positions) made the FEC block that held them low-confidence. The valid
 pilots on both sides guard the case in which the pilot lane holds data,
 after a sample slip, because a data symbol agrees by its signs alone in one
-case of four. The decision at pilot w is an agreement only if pilot w was
-valid, since a weak pilot w would have needed pilot w+1 valid.
+case of four. A weak confirming pilot is guarded in the same way, by the
+valid slip pilot or confirming pilot before it and the valid pilot after
+it, all with the rotation of the slip. The decision at pilot w is an
+agreement or a slip only if pilot w was valid, since a weak pilot w would
+have needed pilot w+1 valid. A slip at pilot w counts here like an
+agreement because pilot w agrees with the new T.
 
 Pilots w+2 and w+3 are then judged again at their own releases against the
-new T, so the pilots that confirmed a slip agree. The release gives
-``pil_ev_slip`` if either output confirms a slip, and ``pil_ev_disagree`` if
-either output disagrees (both can be set, from different outputs).
+new T, so the pilots that confirmed a slip agree, weak ones included: the
+decision before a weak confirming pilot is the slip or an agreement, and the
+pilot after it is valid with rotation 0 against the new T. One step whose
+confirming pilots hold a weak one therefore gives one slip, no disagreement
+and one erased region. A weak pilot at the step itself, or just before it,
+still gives a disagreement and then the slip, and two erased regions.
+
+The release gives ``pil_ev_slip`` if either output confirms a slip, and
+``pil_ev_disagree`` if either output disagrees (both can be set, from
+different outputs). Each release counts at most one of each.
 
 The predictions come from G. After the release G holds the state after
 pilot w+1.
@@ -369,8 +388,8 @@ For k = w+1 the decision at pilot w+2 is not yet made. Region w+2 counts
 as erased if the decision at pilot w+1 is a disagreement, or if pilot w+2
 would not agree by the rules of section Tracking, with T taken after the
 decision at pilot w+1. Pilot w+2 agrees when its rotation against that T is
-0 and either it is valid, or the decision at pilot w+1 is an agreement and
-pilot w+3 is valid with rotation 0 against that T. These pilots are all in
+0 and either it is valid, or the decision at pilot w+1 is an agreement or a
+slip and pilot w+3 is valid with rotation 0 against that T. These pilots are all in
 the delay line, and every other outcome of the pending decision erases the
 region, so the rule is exact.
 
@@ -415,7 +434,8 @@ The unit copies ``cfg_lane_margin`` and ``cfg_slip_confirm`` at every release
 of a word whose tag is a multiple of CRX_COMMIT_WORDS, and that release
 already uses the new copy. After the datapath reset the copy is m = 0 and
 C = 2. A lane margin of 32 (best lane 1.5 times the second) suits 16QAM with
-corner pilots. With C = 1 every disagreement is a slip.
+corner pilots. With C = 1 every valid pilot with a nonzero rotation is a
+slip, and a weak pilot with a nonzero rotation is a disagreement.
 
 Unit testbench
 --------------
