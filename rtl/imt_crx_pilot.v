@@ -310,22 +310,26 @@ module imt_crx_pilot (
     end
   end
 
-  // Pilots w+1 to w+3 of each output
+  // Pilots w+1 to w+4 of each output
   wire [2:0] read_x_0 = pilot_read(pil_x_s1, lane_x);
   wire [2:0] read_x_1 = pilot_read(pil_line_x[3], lane_x);
   wire [2:0] read_x_2 = pilot_read(pil_line_x[2], lane_x);
   wire [2:0] read_x_3 = pilot_read(pil_line_x[1], lane_x);
+  wire [2:0] read_x_4 = pilot_read(pil_line_x[0], lane_x);
   wire [2:0] read_y_0 = pilot_read(pil_y_s1, lane_y);
   wire [2:0] read_y_1 = pilot_read(pil_line_y[3], lane_y);
   wire [2:0] read_y_2 = pilot_read(pil_line_y[2], lane_y);
   wire [2:0] read_y_3 = pilot_read(pil_line_y[1], lane_y);
+  wire [2:0] read_y_4 = pilot_read(pil_line_y[0], lane_y);
 
   wire [2:0] pilot_x_1 = wrap_x ? read_x_0 : read_x_1;
   wire [2:0] pilot_x_2 = wrap_x ? read_x_1 : read_x_2;
   wire [2:0] pilot_x_3 = wrap_x ? read_x_2 : read_x_3;
+  wire [2:0] pilot_x_4 = wrap_x ? read_x_3 : read_x_4;
   wire [2:0] pilot_y_1 = wrap_y ? read_y_0 : read_y_1;
   wire [2:0] pilot_y_2 = wrap_y ? read_y_1 : read_y_2;
   wire [2:0] pilot_y_3 = wrap_y ? read_y_2 : read_y_3;
+  wire [2:0] pilot_y_4 = wrap_y ? read_y_3 : read_y_4;
 
   // PRBS checkers
   wire       sync_run = pil_rel_s1 && acq_sync;
@@ -413,6 +417,8 @@ module imt_crx_pilot (
       .ok_2         (pilot_x_2[2]),
       .corner_3     (pilot_x_3[1:0]),
       .ok_3         (pilot_x_3[2]),
+      .corner_4     (pilot_x_4[1:0]),
+      .ok_4         (pilot_x_4[2]),
       .dec_next     (dec_next_x),
       .dec_cur      (dec_cur_x),
       .dec_old      (dec_old_x),
@@ -442,6 +448,8 @@ module imt_crx_pilot (
       .ok_2         (pilot_y_2[2]),
       .corner_3     (pilot_y_3[1:0]),
       .ok_3         (pilot_y_3[2]),
+      .corner_4     (pilot_y_4[1:0]),
+      .ok_4         (pilot_y_4[2]),
       .dec_next     (dec_next_y),
       .dec_cur      (dec_cur_y),
       .dec_old      (dec_old_y),

@@ -237,8 +237,11 @@ module imt_crx_pilot_track_checker (
     input logic       rst_n,
     input logic       track_run,
     input logic       track_load,
+    input logic [1:0] confirm,
     input logic       ok_1,
     input logic       ok_2,
+    input logic       ok_3,
+    input logic       ok_4,
     input logic [1:0] dec_next,
     input logic [1:0] dec_cur,
     input logic [1:0] quad_cur,
@@ -247,6 +250,7 @@ module imt_crx_pilot_track_checker (
 
   localparam logic [1:0] DEC_GOOD = 2'd0;
   localparam logic [1:0] DEC_SLIP = 2'd1;
+  localparam logic [1:0] DEC_DIS = 2'd2;
 
   // The quadrant moves only on a confirmed slip, and never on an invalid pilot
   a_quad_moves_on_slip :
@@ -257,7 +261,15 @@ module imt_crx_pilot_track_checker (
     (track_run && !ok_1) |-> dec_next != DEC_SLIP);
   a_weak_agrees_between_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
-    (track_run && !ok_1 && dec_next == DEC_GOOD) |-> (dec_cur == DEC_GOOD && ok_2));
+    (track_run && !ok_1 && dec_next == DEC_GOOD) |-> (dec_cur != DEC_DIS && ok_2));
+
+  // A weak confirming pilot needs a valid pilot after it
+  a_weak_confirm_guarded_2 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (track_run && dec_next == DEC_SLIP && confirm >= 2'd2 && !ok_2) |-> ok_3);
+  a_weak_confirm_guarded_3 :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (track_run && dec_next == DEC_SLIP && confirm == 2'd3 && !ok_3) |-> (ok_2 && ok_4));
   a_load_or_run :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     !(track_run && track_load));
@@ -269,8 +281,11 @@ bind imt_crx_pilot_track imt_crx_pilot_track_checker u_crx_pilot_track_checker (
     .rst_n     (rst_n),
     .track_run (track_run),
     .track_load(track_load),
+    .confirm   (confirm),
     .ok_1      (ok_1),
     .ok_2      (ok_2),
+    .ok_3      (ok_3),
+    .ok_4      (ok_4),
     .dec_next  (dec_next),
     .dec_cur   (dec_cur),
     .quad_cur  (quad_cur),

@@ -282,10 +282,12 @@ module tb_crx_pilot;
   int n_exp_slip;
   int n_exp_dis;
 
-  // A weak pilot with the predicted signs agrees when the pilots on both sides are undisturbed
+  // A weak pilot with the predicted signs agrees when the pilot after it is
+  // undisturbed and the pilot before it is undisturbed or a slip. A weak
+  // confirming pilot of a step also agrees under this rule, and the step
+  // stays one slip at its first pilot.
   function automatic bit weak_held(input int k);
-    return k > 0 && !exp_slip[k-1] && !exp_dis[k-1] && !exp_weak[k-1] && !exp_slip[k+1] && !exp_dis[k+1] &&
-        !exp_weak[k+1];
+    return k > 0 && !exp_dis[k-1] && !exp_weak[k-1] && !exp_slip[k+1] && !exp_dis[k+1] && !exp_weak[k+1];
   endfunction
 
   function automatic bit dis_at(input int k);
@@ -1054,21 +1056,11 @@ module tb_crx_pilot;
     end
   endtask
 
-  // A step on output X whose third pilot is at the inner level with the right
-  // signs: three disagreements, then the slip confirmed at the next pilot
+  // A step on output X whose third pilot is at the inner level with the
+  // turned signs: the weak pilot confirms, so one slip at the step pilot
   task automatic plan_lagging_slip(input int i);
-    int k, old_quad;
-    k = i + (sc_lane + common_delay()) / SYMS;
-    old_quad = ch_quad[0][raw_pilot(0, i)];
-    for (int n = raw_pilot(0, i); n < MAX_SYMS; n++) ch_quad[0][n] = (ch_quad[0][n] + 1) % 4;
-    ch_corrupt[0][raw_pilot(0, i + 2)] = 4;
-    for (int d = 0; d < 3; d++) begin
-      exp_dis[k+d] = 1'b1;
-      track_lag[0][k+d] = old_quad;
-    end
-    exp_slip[k+3] = 1'b1;
-    n_exp_dis += 3;
-    n_exp_slip += 1;
+    add_step(0, raw_pilot(0, i), 1);
+    add_bad_pilot(0, i + 2, 4);
   endtask
 
   // A step on output Y whose third pilot is turned back: two disagreements,
@@ -1135,6 +1127,42 @@ module tb_crx_pilot;
           "%s: %0d erased symbols for %0d slips and %0d disagreements", name, n_erased_syms,
           n_slip_seen, n_dis_seen));
     check(n_unerased_wrong == 0, $sformatf("%s: no wrong unerased symbol", name));
+  endtask
+
+  // Pause unit B around each directed case, 70 words apart
+  task automatic plan_pauses(input int first_word, input int cases);
+    for (int c = 0; c < cases; c++) begin
+      for (int d = -1; d < 4; d++) begin
+        b_pause_word[n_pause] = first_word + 70 * c + d;
+        n_pause++;
+      end
+    end
+  endtask
+
+  // Counts of the directed weak-pilot cases, worked out from the tracking
+  // rules: a guarded weak pilot confirms or follows a slip, so every step
+  // costs one slip event and one erased region of 20 data symbols, and a
+  // turned pilot at SLIP_CONFIRM 2 one disagreement and two regions
+  task automatic check_weak_steps(input string name, input int slips, input int disagreements,
+                                  input int weak_pilots);
+    int n_weak;
+    int lanes_per_slip;
+    n_weak = 0;
+    for (int k = 0; k < MAX_WORDS + 8; k++) if (exp_weak[k]) n_weak++;
+    check(n_weak == weak_pilots, $sformatf("%s: %0d weak pilots placed", name, n_weak));
+    check_slips(name, 0);
+    check(n_slip_seen == slips && n_dis_seen == disagreements, $sformatf(
+          "%s: %0d slips and %0d disagreements, expected %0d and %0d", name, n_slip_seen, n_dis_seen,
+          slips, disagreements));
+    check(n_erased_syms == 20 * slips + 40 * disagreements, $sformatf(
+          "%s: %0d erased data symbols, expected %0d", name, n_erased_syms, 20 * slips + 40 * disagreements));
+    check(n_lock_gain == 1 && n_lock_loss == 0, $sformatf("%s: lock kept at LOSS_LIMIT 4 (%0d losses)", name,
+                                                          n_lock_loss));
+    // Count eight LLR lanes per data symbol, less the regions of the disagreements
+    lanes_per_slip = 8 * (n_erased_syms - 40 * disagreements) / slips;
+    check(lanes_per_slip <= 180, $sformatf("%s: %0d lanes per slip", name, lanes_per_slip));
+    $display("%s: %0d slips, %0d disagreements, %0d erased data symbols, %0d lanes per slip", name,
+             n_slip_seen, n_dis_seen, n_erased_syms, lanes_per_slip);
   endtask
 
   int seed;
@@ -1393,6 +1421,64 @@ module tb_crx_pilot;
       run($sformatf("random%0d", r), 1'($urandom_range(0, 1)));
       check_slips($sformatf("random%0d", r), 0);
     end
+
+    // Weak confirming pilots at SLIP_CONFIRM 3, on X and on the wrapping Y
+    defaults();
+    cfg_slip_confirm = 2'd3;
+    cfg_loss_limit = 4'd4;
+    sc_words = 680;
+    sc_lane = 20;
+    sc_delay[0] = 0;
+    sc_delay[1] = 1;
+    build_tx(sc_lane);
+    add_step(0, raw_pilot(0, 400), 1);
+    add_bad_pilot(0, 402, 4);
+    add_step(1, raw_pilot(1, 470), 1);
+    add_bad_pilot(1, 472, 4);
+    add_step(0, raw_pilot(0, 540), 2);
+    add_bad_pilot(0, 541, 4);
+    add_step(0, raw_pilot(0, 610), 3);
+    plan_pauses(400, 4);
+    run("weak_confirm3");
+    check_weak_steps("weak_confirm3", 4, 0, 3);
+
+    // Weak confirming pilot at SLIP_CONFIRM 2, then a turned pilot in the same loss window
+    defaults();
+    cfg_loss_limit = 4'd4;
+    sc_words = 680;
+    sc_lane = 5;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    add_step(0, raw_pilot(0, 400), 1);
+    add_bad_pilot(0, 401, 4);
+    add_bad_pilot(0, 430, 1);
+    add_step(1, raw_pilot(1, 470), 3);
+    add_bad_pilot(1, 471, 4);
+    add_step(0, raw_pilot(0, 540), 1);
+    add_bad_pilot(0, 542, 4);
+    plan_pauses(400, 4);
+    run("weak_confirm2");
+    check_weak_steps("weak_confirm2", 3, 1, 3);
+
+    // Weak pilot right after a slip at SLIP_CONFIRM 1, X two symbols late and wrapping
+    defaults();
+    cfg_slip_confirm = 2'd1;
+    cfg_loss_limit = 4'd4;
+    sc_words = 680;
+    sc_lane = 19;
+    sc_delay[0] = 2;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    add_step(0, raw_pilot(0, 400), 1);
+    add_bad_pilot(0, 401, 4);
+    add_step(1, raw_pilot(1, 470), 2);
+    add_bad_pilot(1, 471, 4);
+    add_bad_pilot(0, 540, 1);
+    add_bad_pilot(0, 542, 4);
+    plan_pauses(400, 4);
+    run("weak_after_slip1");
+    check_weak_steps("weak_after_slip1", 4, 0, 3);
 
     // Result
     $display("checks %0d, errors %0d", n_checks, n_errors);
