@@ -457,9 +457,12 @@ quadrant per raw symbol. All expected values come from that stimulus:
   pilot before its region, and so an unerased one to the sent symbol.
 * Every erase bit equals the region rule applied to the injected slips and
   disturbed pilots, and flagged words are erased whole. A weak pilot with
-  the predicted signs is expected to agree when no pilot next to it is
-  disturbed, and to disagree otherwise. The scenarios never disturb the
-  other output next to a weak pilot, where this rule would not be exact.
+  the predicted signs is expected to agree when the pilot after it is
+  undisturbed and the pilot before it is undisturbed or a slip, and to
+  disagree otherwise. A step whose confirming pilots include such a weak
+  pilot is expected to be one slip at its first pilot. The scenarios never
+  disturb the other output next to a weak pilot, where this rule would not
+  be exact.
 * One slip event per injected step at the pilot the step first reaches, one
   disagreement per disturbed pilot, and no other event.
 * The feedback lane, quadrant, pilot bits and DD bit of each output.
@@ -487,7 +490,7 @@ quadrant per raw symbol. All expected values come from that stimulus:
    * - swap_skew1_wrap
      - Swapped outputs, Y one symbol late with the pilot in lane 20, so the
        delayed pilot wraps into the next word, SLIP_CONFIRM 3, and a slip
-       whose third confirming pilot is not a corner
+       whose third confirming pilot is weak (one slip)
    * - skew2_confirm1
      - X two symbols late, pilot wrapping, SLIP_CONFIRM 1, a loss-of-signal
        word that drops lock at once
@@ -520,17 +523,42 @@ quadrant per raw symbol. All expected values come from that stimulus:
      - Lane, skew, order and SLIP_CONFIRM drawn from the seed, then an event
        every 10 to 13 words: a step on X or on both outputs, a disturbed
        pilot, a saturated word or an outlier
+   * - weak_confirm3
+     - SLIP_CONFIRM 3 and LOSS_LIMIT 4, Y one symbol late with its pilot
+       wrapping. Steps whose third confirming pilot is weak on X and on Y,
+       a step whose second confirming pilot is weak, and a step without a
+       weak pilot. Expected are 4 slips, no disagreement, 80 erased data
+       symbols and no lock loss
+   * - weak_confirm2
+     - SLIP_CONFIRM 2 and LOSS_LIMIT 4. A step on X whose confirming pilot
+       is weak and a pilot turned by a quarter 30 pilots later, the same
+       step on Y, and a weak pilot two pilots after a step. Expected are 3
+       slips, 1 disagreement, 100 erased data symbols and no lock loss
+   * - weak_after_slip1
+     - SLIP_CONFIRM 1 and LOSS_LIMIT 4, X two symbols late with its pilot
+       wrapping. A weak pilot right after a step on X and on Y, and right
+       after the slip back of a turned pilot. Expected are 4 slips, no
+       disagreement, 80 erased data symbols and no lock loss
+   * - weak_step_pilot
+     - SLIP_CONFIRM 1 and LOSS_LIMIT 4. A step on X whose first pilot is
+       weak with the turned signs, and a step on Y after a weak pilot with
+       the predicted signs. Each gives a disagreement and a slip and erases
+       two regions, so expected are 2 slips, 2 disagreements and 80 erased
+       data symbols
 
-The test passes with more than 150,000 checks and no error. With the
-weak-pilot rule it was run with the simulator on seeds 1 to 40 (441 weak
-pilots with the predicted signs, 80 of them next to a disturbed pilot) and
-with a random start state of the pilot unit and of the acquisition unit on
-one seed each. The same testbench fails on the tracker without the rule,
-with 254 errors on seed 1. Verilator (``--binary --timing --assert``)
-runs it on seeds 1 and 2 with the rule. Before the rule its line coverage
-of the five RTL files over the same seeds left one line unreached: the
-negation of -512, which the phase search never gives. Coverage was not
-measured again. The bound checkers
+The test passes with more than 150,000 checks and no error. With weak
+confirming pilots and a weak pilot after a slip it was run with the
+simulator on seeds 1 to 40 (881 weak pilots with the predicted signs, 120 of
+them next to a disturbed pilot), with a random start state of the pilot
+unit on seed 3 and of the acquisition unit on seed 4, and with Verilator
+(``--binary --timing --assert``) on seeds 1 and 2. Every run passed. The
+same testbench fails on the tracker before that change, with 507 errors on
+seed 1: lock is lost in weak_confirm3 and weak_confirm2, and
+weak_after_slip1 and swap_skew1_wrap each see 3 disagreements more than
+expected. Line
+coverage was last measured before the weak-pilot rule, when it left one
+line of the five RTL files unreached over seeds 1 to 40: the negation of
+-512, which the phase search never gives. The bound checkers
 ``imt_crx_pilot_checker`` and ``imt_crx_acq_checker`` run in it.
 
 The testbench does not check the lane powers and the margin arithmetic

@@ -548,14 +548,20 @@ yet and the finding stands in the README's known issues.
        15 dB (chapter "Receiver accuracy"), a step on both outputs meets a
        weak step or confirming pilot about once in 300 at SLIP_CONFIRM 2.
      - Medium
-     - Not fixed yet. A weak pilot with the slip's rotation could confirm
-       it when the pilot after it is valid with the same rotation, as a weak
-       pilot agrees between valid ones.
-     - Pilot unit testbench with directed steps and weak pilots at offsets
-       -1 to 2 from the step pilot, at SLIP_CONFIRM 1 to 3 and LOSS_LIMIT
-       4 (slips, disagreements, erased symbols and lock losses counted),
-       run on the pilot unit with and without the weak-pilot rule. Not in
-       the suite yet
+     - Fixed. A weak pilot with the slip's rotation confirms it when the
+       pilot after it is valid with the same rotation, so the tracker reads
+       pilot w+4 for a weak third confirming pilot at SLIP_CONFIRM 3. The
+       step then gives one slip and one erased region. Not fixed: a weak
+       pilot at the step pilot itself or just before it still gives a
+       disagreement and the slip, two regions (320 lanes), because a weak
+       pilot is never a slip.
+     - ``crx_pilot`` scenarios weak_confirm3 (the case above and the same
+       on the wrapping output: 4 slips, no disagreement, 20 data symbols
+       and 160 lanes per slip, lock kept) and weak_confirm2 (pilot 401 weak
+       and the turned pilot at 430: 1 slip and 1 disagreement for that
+       step, lock kept), seeds 1 to 40. Both fail on the tracker before the
+       fix (lock lost, 3 disagreements each). Scenario weak_step_pilot
+       expects the two regions of the unfixed cases
    * - RX18
      - At SLIP_CONFIRM 1 a weak pilot right after a confirmed slip is a
        disagreement, because the weak-pilot rule asks for an agreement at
@@ -566,12 +572,13 @@ yet and the finding stands in the README's known issues.
        while the same weak pilot between two agreeing valid pilots is
        accepted.
      - Low
-     - Not fixed yet. A slip at pilot w can count as an agreement for the
+     - Fixed. A slip at pilot w counts as an agreement for the weak-pilot
        rule at pilot w+1, since pilot w is valid and agrees with the new
-       quadrant.
-     - Pilot unit testbench, the directed case of RX17 at SLIP_CONFIRM 1
-       with pilot 401 weak (one slip, one disagreement, 60 erased symbols).
-       Not in the suite yet
+       quadrant. The DD feedback for region w+2 uses the same rule.
+     - ``crx_pilot`` scenario weak_after_slip1 (pilot 401 weak after the
+       slip at 400, also on the wrapping output and after a slip back: 4
+       slips, no disagreement, 80 erased data symbols), seeds 1 to 40. It
+       fails on the tracker before the fix (3 disagreements)
    * - RX19
      - The pilot chapter gives two outcomes for a turned weak pilot at
        SLIP_CONFIRM 1. Section Tracking makes a weak pilot a disagreement
@@ -582,10 +589,12 @@ yet and the finding stands in the README's known issues.
        count), while the second sentence gives one slip at 400 (20
        symbols).
      - Low
-     - Not fixed yet. The sentence in section Local settings should say
-       that with C = 1 every disagreement at a valid pilot is a slip.
-     - Pilot unit testbench, the directed case of RX17 at SLIP_CONFIRM 1
-       with pilot 400 weak. Not in the suite yet
+     - Fixed in the chapter. Section Local settings now says that with
+       C = 1 every valid pilot with a nonzero rotation is a slip and a weak
+       one a disagreement, as section Tracking does. The RTL already
+       behaved so.
+     - ``crx_pilot`` scenario weak_step_pilot (the case above: a
+       disagreement, then the slip at the next pilot)
 
 The register reset, ``crx_lock`` and the deeper detector gave no finding.
 The register reset was worked through with the tag-63 edge in the cycle

@@ -1079,6 +1079,21 @@ module tb_crx_pilot;
     n_exp_slip += 1;
   endtask
 
+  // A quarter-turn step whose first pilot is weak with the turned signs: a
+  // weak pilot is never a slip, so a disagreement, then the slip at the next pilot
+  task automatic plan_weak_step(input int p, input int i);
+    int k, old_quad;
+    k = i + (sc_lane + common_delay()) / SYMS;
+    old_quad = ch_quad[p][raw_pilot(p, i)];
+    for (int n = raw_pilot(p, i); n < MAX_SYMS; n++) ch_quad[p][n] = (ch_quad[p][n] + 1) % 4;
+    ch_corrupt[p][raw_pilot(p, i)] = 4;
+    track_lag[p][k] = old_quad;
+    exp_dis[k] = 1'b1;
+    exp_slip[k+1] = 1'b1;
+    n_exp_dis += 1;
+    n_exp_slip += 1;
+  endtask
+
   task automatic defaults();
     cfg_lane_margin = 8'd32;
     cfg_slip_confirm = 2'd2;
@@ -1140,11 +1155,10 @@ module tb_crx_pilot;
   endtask
 
   // Counts of the directed weak-pilot cases, worked out from the tracking
-  // rules: a guarded weak pilot confirms or follows a slip, so every step
-  // costs one slip event and one erased region of 20 data symbols, and a
-  // turned pilot at SLIP_CONFIRM 2 one disagreement and two regions
+  // rules: a guarded weak pilot confirms or follows a slip, so such a step
+  // costs one slip event and one erased region of 20 data symbols
   task automatic check_weak_steps(input string name, input int slips, input int disagreements,
-                                  input int weak_pilots);
+                                  input int weak_pilots, input int regions);
     int n_weak;
     int lanes_per_slip;
     n_weak = 0;
@@ -1154,15 +1168,20 @@ module tb_crx_pilot;
     check(n_slip_seen == slips && n_dis_seen == disagreements, $sformatf(
           "%s: %0d slips and %0d disagreements, expected %0d and %0d", name, n_slip_seen, n_dis_seen,
           slips, disagreements));
-    check(n_erased_syms == 20 * slips + 40 * disagreements, $sformatf(
-          "%s: %0d erased data symbols, expected %0d", name, n_erased_syms, 20 * slips + 40 * disagreements));
+    check(n_erased_syms == 20 * regions, $sformatf("%s: %0d erased data symbols, expected %0d", name,
+                                                   n_erased_syms, 20 * regions));
     check(n_lock_gain == 1 && n_lock_loss == 0, $sformatf("%s: lock kept at LOSS_LIMIT 4 (%0d losses)", name,
                                                           n_lock_loss));
-    // Count eight LLR lanes per data symbol, less the regions of the disagreements
-    lanes_per_slip = 8 * (n_erased_syms - 40 * disagreements) / slips;
-    check(lanes_per_slip <= 180, $sformatf("%s: %0d lanes per slip", name, lanes_per_slip));
-    $display("%s: %0d slips, %0d disagreements, %0d erased data symbols, %0d lanes per slip", name,
-             n_slip_seen, n_dis_seen, n_erased_syms, lanes_per_slip);
+    // Count eight LLR lanes per data symbol, over the regions that only a slip erased
+    lanes_per_slip = 8 * 20 * (regions - 2 * disagreements) / slips;
+    if (regions == slips + 2 * disagreements) begin
+      check(lanes_per_slip <= 180, $sformatf("%s: %0d lanes per slip", name, lanes_per_slip));
+      $display("%s: %0d slips, %0d disagreements, %0d erased data symbols, %0d lanes per slip", name,
+               n_slip_seen, n_dis_seen, n_erased_syms, lanes_per_slip);
+    end else begin
+      $display("%s: %0d slips, %0d disagreements, %0d erased data symbols, two regions per step", name,
+               n_slip_seen, n_dis_seen, n_erased_syms);
+    end
   endtask
 
   int seed;
@@ -1440,7 +1459,7 @@ module tb_crx_pilot;
     add_step(0, raw_pilot(0, 610), 3);
     plan_pauses(400, 4);
     run("weak_confirm3");
-    check_weak_steps("weak_confirm3", 4, 0, 3);
+    check_weak_steps("weak_confirm3", 4, 0, 3, 4);
 
     // Weak confirming pilot at SLIP_CONFIRM 2, then a turned pilot in the same loss window
     defaults();
@@ -1459,7 +1478,7 @@ module tb_crx_pilot;
     add_bad_pilot(0, 542, 4);
     plan_pauses(400, 4);
     run("weak_confirm2");
-    check_weak_steps("weak_confirm2", 3, 1, 3);
+    check_weak_steps("weak_confirm2", 3, 1, 3, 5);
 
     // Weak pilot right after a slip at SLIP_CONFIRM 1, X two symbols late and wrapping
     defaults();
@@ -1476,9 +1495,25 @@ module tb_crx_pilot;
     add_bad_pilot(1, 471, 4);
     add_bad_pilot(0, 540, 1);
     add_bad_pilot(0, 542, 4);
-    plan_pauses(400, 4);
+    plan_pauses(400, 3);
     run("weak_after_slip1");
-    check_weak_steps("weak_after_slip1", 4, 0, 3);
+    check_weak_steps("weak_after_slip1", 4, 0, 3, 4);
+
+    // Weak pilot at a step's first pilot and just before a step: two regions each
+    defaults();
+    cfg_slip_confirm = 2'd1;
+    cfg_loss_limit = 4'd4;
+    sc_words = 540;
+    sc_lane = 11;
+    sc_delay[0] = 0;
+    sc_delay[1] = 0;
+    build_tx(sc_lane);
+    plan_weak_step(0, 400);
+    add_step(1, raw_pilot(1, 470), 1);
+    add_bad_pilot(1, 469, 4);
+    plan_pauses(400, 2);
+    run("weak_step_pilot");
+    check_weak_steps("weak_step_pilot", 2, 2, 1, 4);
 
     // Result
     $display("checks %0d, errors %0d", n_checks, n_errors);
