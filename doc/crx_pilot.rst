@@ -93,9 +93,12 @@ acquisition unit, synthesized together alone at 2.5 ns at the slow corner
 (``tools/synth_top.sh`` with a wrapper of the two that is not kept), leave
 289 ps of slack before layout and 29 ps in the layout estimate, on a path
 into the acquisition counter. The same run on the units without the
-weak-pilot rule of section Tracking gave 233 ps and 32 ps. Both runs predate
-weak confirming pilots and the read of pilot w+4, and synthesis has not been
-run again since.
+weak-pilot rule of section Tracking gave 233 ps and 32 ps. With weak
+confirming pilots and the read of pilot w+4, a wrapper of the two with the
+feedback and status outputs at ports leaves 289 ps before layout and 30 ps
+in the layout estimate, the latter on a path from the lane register to
+``pil_fb_dd_x``. The units from before that change give 244 ps and 37 ps in
+the same wrapper.
 
 .. list-table::
    :header-rows: 1
