@@ -303,7 +303,7 @@ SLIP_CONFIRM, the decision at pilot w+1 is:
 A weak pilot w+1 is therefore never a slip, also with C = 1. Pilot w+4 is
 read only to confirm a weak pilot w+3 at C = 3. When pilot w+2 and w+3 are
 both weak, pilot w+3 cannot help pilot w+2, so no slip is confirmed at
-C = 3.
+C = 2 or 3.
 
 The second rule keeps a weak pilot from erasing two regions. At an Es/N0 of
 15 dB about one pilot component in 2,400 falls below 1.5 L through noise and
