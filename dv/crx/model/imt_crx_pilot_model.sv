@@ -385,31 +385,37 @@ class imt_crx_pilot_model;
     end
   endfunction
 
+  // Confirming pilot at index k: it shows the rotation and is valid, or the next pilot is valid and shows it too
+  static function bit confirms(int rotation, int error[4], bit valid[4], int k);
+    return error[k] == rotation && (valid[k] || (valid[k+1] && error[k+1] == rotation));
+  endfunction
+
   // Decision at pilot w+1 of a LOCKED release w
   function void track_step(int w);
     bit [6:0] state;
-    bit [1:0] predicted[3];
-    int error[3];
-    bit valid[3];
+    bit [1:0] predicted[4];
+    int error[4];
+    bit valid[4];
     int quadrant;
     int decision;
+    bit weak_guard;
     for (int p = 0; p < 2; p++) begin
       state = generator[p];
-      for (int n = 0; n < 3; n++) begin
+      for (int n = 0; n < 4; n++) begin
         predicted[n] = predict(state, out_poly[p]);
         state = shift_in(state, predicted[n]);
       end
       quadrant = quad_at[p][w&(RING-1)];
-      for (int n = 0; n < 3; n++) begin
+      for (int n = 0; n < 4; n++) begin
         error[n] = pilot_error(p, w + 1 + n, predicted[n], quadrant);
         valid[n] = aligned_valid(p, w + 1 + n);
       end
 
-      // A weak pilot agrees only between an agreement and a valid agreeing pilot, and is never a slip
-      if (error[0] == 0 && valid[0]) decision = AGREE;
-      else if (error[0] == 0 && decision_at[p][w&(RING-1)] == AGREE && valid[1] && error[1] == 0) decision = AGREE;
-      else if (error[0] != 0 && valid[0] && (confirm < 2 || (valid[1] && error[1] == error[0])) &&
-               (confirm < 3 || (valid[2] && error[2] == error[0])))
+      // A weak pilot agrees only after an agreement or a slip and before a valid agreeing pilot, and is never a slip
+      weak_guard = decision_at[p][w&(RING-1)] != DISAGREE && valid[1] && error[1] == 0;
+      if (error[0] == 0 && (valid[0] || weak_guard)) decision = AGREE;
+      else if (error[0] != 0 && valid[0] && (confirm < 2 || confirms(error[0], error, valid, 1)) &&
+               (confirm < 3 || confirms(error[0], error, valid, 2)))
         decision = SLIP;
       else decision = DISAGREE;
       if (decision == SLIP) begin
@@ -564,7 +570,7 @@ class imt_crx_pilot_model;
             later = predict(shift_in(generator[o], predicted), out_poly[o]);
             quadrant = quad_at[o][(w+1)&(RING-1)];
             agrees = pilot_error(o, w + 2, predicted, quadrant) == 0 && (aligned_valid(o, w + 2) ||
-                (decision_at[o][(w+1)&(RING-1)] == AGREE && aligned_valid(o, w + 3) &&
+                (decision_at[o][(w+1)&(RING-1)] != DISAGREE && aligned_valid(o, w + 3) &&
                  pilot_error(o, w + 3, later, quadrant) == 0));
             if (decision_at[o][(w+1)&(RING-1)] == DISAGREE || !agrees) next_erased = 1;
           end
