@@ -135,6 +135,75 @@ then undoes the recorded mixing and the principal-state projection.
 Measured with seeds 1 to 3: noise power 0.4075 to 0.4088 against 0.4074,
 BER 0.00993 to 0.01040 against 0.01002.
 
+Model self-test
+~~~~~~~~~~~~~~~
+
+``tb_crx_model_selftest`` (tests ``crx_model_selftest``, ``crx_model_step``
+and ``crx_model_swap``) runs the model alone on a source of its own and
+checks lock, aligned data, the counters and STATUS. Before that it drives
+the pilot class alone through quarter-turn steps on X from aligned pilot
+400, pilot lane 5, with weak pilots at the inner level (1.0 L) that keep
+the signs they are received with. Every event of every LOCKED release and
+every erase bit must equal the outcome worked out by hand from the pilot
+chapter (section "Tracking" and section "Regions and erasures"), and every
+unerased symbol must equal the sent one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SLIP_CONFIRM
+     - Weak pilots, turned pilot
+     - Slips at
+     - Disagreements at
+   * - 1, 2, 3
+     - none
+     - 400
+     - none
+   * - 2
+     - none, 430 turned
+     - 400
+     - 430
+   * - 2
+     - 420
+     - 400
+     - none
+   * - 3
+     - 402, or 401
+     - 400
+     - none
+   * - 2
+     - 401, with or without 430 turned
+     - 400
+     - 430 if turned
+   * - 3
+     - 402 and 403, or 402 with 403 turned
+     - 404
+     - 400 to 403
+   * - 2
+     - 401, 402 turned
+     - 403
+     - 400 to 402
+   * - 1
+     - 401
+     - 400
+     - none
+   * - 1
+     - 401 and 402
+     - 400
+     - 401, 402
+   * - 1
+     - 400
+     - 401
+     - 400
+   * - 1, 2, 3
+     - 399
+     - 400
+     - 399
+
+The model from before the weak confirming pilot fails this test with the
+review's counts, for example one slip and three disagreements at
+SLIP_CONFIRM 3 with pilot 402 weak.
+
 Testbench
 ---------
 
