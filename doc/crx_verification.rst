@@ -204,6 +204,12 @@ The model from before the weak confirming pilot fails this test with the
 review's counts, for example one slip and three disagreements at
 SLIP_CONFIRM 3 with pilot 402 weak.
 
+``tb_crx_pilot_model`` (test ``crx_pilot_model``) drives the pilot unit
+alone with the same step source, one word per cycle, on 14 of these cases,
+and steps ``acq_state`` from its own events. Every event, feedback value,
+released word and erase bit of the unit must equal the pilot class's, from
+the first release to lock and through every step.
+
 Testbench
 ---------
 

@@ -14,6 +14,7 @@ package imt_crx_model_pkg;
   `include "imt_crx_nco_model.sv"
   `include "imt_crx_bps_model.sv"
   `include "imt_crx_pilot_model.sv"
+  `include "imt_crx_step_source.sv"
   `include "imt_crx_acq_model.sv"
   `include "imt_crx_adapt_model.sv"
   `include "imt_crx_demap_model.sv"

@@ -328,44 +328,29 @@ module tb_crx_model_selftest;
     return errors;
   endfunction
 
-  localparam int CASE_LANE = 5;
-  localparam int CASE_WORDS = 520;
-  localparam int STEP_PILOT = 400;
   localparam int NO_PILOT = -1;
 
-  // Drive the pilot model alone with a quarter turn on X from aligned pilot 400 on, weak
-  // pilots of X at the inner level with the signs they are received with, and one more pilot of X turned a quarter
+  // Run one step case on the pilot model alone and compare its decisions with the expected ones
   function automatic int run_pilot_case(string name, int confirm, int weak_pilots[$], int turned_pilot,
                                         int slips[$], int disagreements[$]);
     imt_crx_pilot_model pilot;
-    imt_crx_prbs prbs[2];
+    imt_crx_step_source source;
     crx_cfg_t cfg;
     crx_sym_word_t word;
-    int sent_i[2][CASE_WORDS][CRX_SYMS];
-    int sent_q[2][CASE_WORDS][CRX_SYMS];
-    int random_state;
     int state;
     int errors;
     int lock_release;
     int slips_seen;
     int disagreements_seen;
     int erased_seen;
-    int value_i;
-    int value_q;
-    int turns;
-    int swap_value;
-    bit [1:0] bits;
-    bit [3:0] data;
     bit erased_end;
     bit erased_start;
     bit [CRX_SYMS-1:0] expected_erase;
 
     pilot = new();
-    prbs[0] = new(0, 7'h5b);
-    prbs[1] = new(1, 7'h2e);
+    source = new(weak_pilots, turned_pilot);
     cfg.lane_margin = 32;
     cfg.slip_confirm = confirm;
-    random_state = 12345;
     state = CRX_ST_LANE;
     errors = 0;
     lock_release = -1;
@@ -373,46 +358,8 @@ module tb_crx_model_selftest;
     disagreements_seen = 0;
     erased_seen = 0;
 
-    for (int k = 0; k < CASE_WORDS; k++) begin
-      // Build word k, pilots at the corners and 16QAM data
-      for (int j = 0; j < CRX_SYMS; j++)
-        for (int p = 0; p < 2; p++) begin
-          if (j == CASE_LANE) begin
-            bits = prbs[p].next_pilot();
-            value_i = bits[0] ? -3 * CRX_LVL : 3 * CRX_LVL;
-            value_q = bits[1] ? -3 * CRX_LVL : 3 * CRX_LVL;
-            if (p == 0 && k inside {weak_pilots}) begin
-              value_i = value_i / 3;
-              value_q = value_q / 3;
-            end
-          end else begin
-            random_state = random_state * 1103515245 + 12345;
-            data = 4'(random_state >>> 16);
-            crx_map_16qam(data, value_i, value_q);
-            value_i = value_i * CRX_LVL;
-            value_q = value_q * CRX_LVL;
-          end
-          sent_i[p][k][j] = value_i;
-          sent_q[p][k][j] = value_q;
-
-          // Turn X by i for the step and once more at the turned pilot
-          turns = p == 0 && (k > STEP_PILOT || (k == STEP_PILOT && j >= CASE_LANE)) ? 1 : 0;
-          if (p == 0 && k == turned_pilot && j == CASE_LANE) turns++;
-          for (int n = 0; n < turns; n++) begin
-            swap_value = value_i;
-            value_i = -value_q;
-            value_q = swap_value;
-          end
-          if (p == 0) begin
-            word.xi[j] = value_i;
-            word.xq[j] = value_q;
-          end else begin
-            word.yi[j] = value_i;
-            word.yq[j] = value_q;
-          end
-        end
-      word.tag = k;
-      word.flags = 0;
+    for (int k = 0; k < source.WORDS; k++) begin
+      source.next_word(k, word);
       if (!pilot.push(word, 0, 0, state, cfg)) continue;
 
       // Compare the decisions at pilot w+1 and the erasures of word w
@@ -430,15 +377,16 @@ module tb_crx_model_selftest;
           erased_end = w inside {slips} || w inside {disagreements} || w - 1 inside {disagreements};
           erased_start = w + 1 inside {slips} || w + 1 inside {disagreements} || w inside {disagreements};
           for (int j = 0; j < CRX_SYMS; j++)
-            expected_erase[j] = j < CASE_LANE ? erased_end : (j > CASE_LANE ? erased_start : erased_end || erased_start);
+            expected_erase[j] = j < source.LANE ? erased_end : (j > source.LANE ? erased_start : erased_end || erased_start);
           if (pilot.rel_erase != expected_erase) begin
             $error("pilot case %s: word %0d erase bits %b, %b expected", name, w, pilot.rel_erase, expected_erase);
             errors++;
           end
           for (int j = 0; j < CRX_SYMS; j++) begin
-            if (j != CASE_LANE) erased_seen += pilot.rel_erase[j];
-            if (!pilot.rel_erase[j] && (pilot.rel_word.xi[j] != sent_i[0][w][j] || pilot.rel_word.xq[j] != sent_q[0][w][j] ||
-                pilot.rel_word.yi[j] != sent_i[1][w][j] || pilot.rel_word.yq[j] != sent_q[1][w][j])) begin
+            if (j != source.LANE) erased_seen += pilot.rel_erase[j];
+            if (!pilot.rel_erase[j] && (pilot.rel_word.xi[j] != source.sent_i[0][w][j] ||
+                pilot.rel_word.xq[j] != source.sent_q[0][w][j] || pilot.rel_word.yi[j] != source.sent_i[1][w][j] ||
+                pilot.rel_word.yq[j] != source.sent_q[1][w][j])) begin
               $error("pilot case %s: word %0d lane %0d leaves unerased in a wrong quadrant", name, w, j);
               errors++;
             end
@@ -458,7 +406,7 @@ module tb_crx_model_selftest;
       end
     end
 
-    if (lock_release < 0 || lock_release > STEP_PILOT - 20) begin
+    if (lock_release < 0 || lock_release > source.STEP_PILOT - 20) begin
       $error("pilot case %s: sync at release %0d", name, lock_release);
       errors++;
     end
