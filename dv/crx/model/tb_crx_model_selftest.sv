@@ -328,6 +328,124 @@ module tb_crx_model_selftest;
     return errors;
   endfunction
 
+  localparam int NO_PILOT = -1;
+
+  // Run one step case on the pilot model alone and compare its decisions with the expected ones
+  function automatic int run_pilot_case(string name, int confirm, int weak_pilots[$], int turned_pilot,
+                                        int slips[$], int disagreements[$]);
+    imt_crx_pilot_model pilot;
+    imt_crx_step_source source;
+    crx_cfg_t cfg;
+    crx_sym_word_t word;
+    int state;
+    int errors;
+    int lock_release;
+    int slips_seen;
+    int disagreements_seen;
+    int erased_seen;
+    bit erased_end;
+    bit erased_start;
+    bit [CRX_SYMS-1:0] expected_erase;
+
+    pilot = new();
+    source = new(weak_pilots, turned_pilot);
+    cfg.lane_margin = 32;
+    cfg.slip_confirm = confirm;
+    state = CRX_ST_LANE;
+    errors = 0;
+    lock_release = -1;
+    slips_seen = 0;
+    disagreements_seen = 0;
+    erased_seen = 0;
+
+    for (int k = 0; k < source.WORDS; k++) begin
+      source.next_word(k, word);
+      if (!pilot.push(word, 0, 0, state, cfg)) continue;
+
+      // Compare the decisions at pilot w+1 and the erasures of word w
+      if (state == CRX_ST_LOCKED) begin
+        int w;
+        w = k - CRX_PILOT_DELAY;
+        if (pilot.ev_slip != (w + 1 inside {slips}) || pilot.ev_disagree != (w + 1 inside {disagreements})) begin
+          $error("pilot case %s: pilot %0d gives slip %0b disagreement %0b", name, w + 1, pilot.ev_slip,
+                 pilot.ev_disagree);
+          errors++;
+        end
+        slips_seen += pilot.ev_slip;
+        disagreements_seen += pilot.ev_disagree;
+        if (w > lock_release + 1) begin
+          erased_end = w inside {slips} || w inside {disagreements} || w - 1 inside {disagreements};
+          erased_start = w + 1 inside {slips} || w + 1 inside {disagreements} || w inside {disagreements};
+          for (int j = 0; j < CRX_SYMS; j++)
+            expected_erase[j] = j < source.LANE ? erased_end : (j > source.LANE ? erased_start : erased_end || erased_start);
+          if (pilot.rel_erase != expected_erase) begin
+            $error("pilot case %s: word %0d erase bits %b, %b expected", name, w, pilot.rel_erase, expected_erase);
+            errors++;
+          end
+          for (int j = 0; j < CRX_SYMS; j++) begin
+            if (j != source.LANE) erased_seen += pilot.rel_erase[j];
+            if (!pilot.rel_erase[j] && (pilot.rel_word.xi[j] != source.sent_i[0][w][j] ||
+                pilot.rel_word.xq[j] != source.sent_q[0][w][j] || pilot.rel_word.yi[j] != source.sent_i[1][w][j] ||
+                pilot.rel_word.yq[j] != source.sent_q[1][w][j])) begin
+              $error("pilot case %s: word %0d lane %0d leaves unerased in a wrong quadrant", name, w, j);
+              errors++;
+            end
+          end
+        end
+      end
+
+      // Step the acquisition state as the acquisition unit would without losses
+      if (pilot.ev_lane_fail) begin
+        $error("pilot case %s: lane search failed at word %0d", name, k - CRX_PILOT_DELAY);
+        errors++;
+      end
+      if (pilot.ev_lane_ok) state = CRX_ST_SYNC;
+      if (pilot.ev_sync_ok) begin
+        state = CRX_ST_LOCKED;
+        lock_release = k - CRX_PILOT_DELAY;
+      end
+    end
+
+    if (lock_release < 0 || lock_release > source.STEP_PILOT - 20) begin
+      $error("pilot case %s: sync at release %0d", name, lock_release);
+      errors++;
+    end
+    $display("selftest: pilot case %s: %0d slips, %0d disagreements, %0d data symbols erased per polarization",
+             name, slips_seen, disagreements_seen, erased_seen);
+    return errors;
+  endfunction
+
+  // Check the weak-pilot rules on the review's step cases
+  function automatic int check_pilot_cases();
+    int errors;
+    errors = 0;
+    errors += run_pilot_case("C3", 3, {}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C2", 2, {}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C1", 1, {}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C2 turned 430", 2, {}, 430, {400}, {430});
+    errors += run_pilot_case("C2 weak 420", 2, {420}, NO_PILOT, {400}, {});
+
+    // Confirm a slip through a guarded weak pilot
+    errors += run_pilot_case("C3 weak 402", 3, {402}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C3 weak 401", 3, {401}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C2 weak 401", 2, {401}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C2 weak 401 turned 430", 2, {401}, 430, {400}, {430});
+
+    // Reject a weak confirming pilot without its guard
+    errors += run_pilot_case("C3 weak 402 403", 3, {402, 403}, NO_PILOT, {404}, {400, 401, 402, 403});
+    errors += run_pilot_case("C3 weak 402 turned 403", 3, {402}, 403, {404}, {400, 401, 402, 403});
+    errors += run_pilot_case("C2 weak 401 turned 402", 2, {401}, 402, {403}, {400, 401, 402});
+
+    // Accept a weak pilot after a slip, and never take a weak pilot as a slip
+    errors += run_pilot_case("C1 weak 401", 1, {401}, NO_PILOT, {400}, {});
+    errors += run_pilot_case("C1 weak 401 402", 1, {401, 402}, NO_PILOT, {400}, {401, 402});
+    errors += run_pilot_case("C1 weak 400", 1, {400}, NO_PILOT, {401}, {400});
+    errors += run_pilot_case("C1 weak 399", 1, {399}, NO_PILOT, {400}, {399});
+    errors += run_pilot_case("C2 weak 399", 2, {399}, NO_PILOT, {400}, {399});
+    errors += run_pilot_case("C3 weak 399", 3, {399}, NO_PILOT, {400}, {399});
+    return errors;
+  endfunction
+
   initial begin
     real    angle;
     real    freq;
@@ -367,6 +485,8 @@ module tb_crx_model_selftest;
     end else $display("selftest: constant tables agree with the generated ones");
     if (check_register_rules() != 0) failures++;
     else $display("selftest: register commit and stored-as rules hold");
+    if (check_pilot_cases() != 0) failures++;
+    else $display("selftest: pilot decisions and erasures of the step cases hold");
     model.reset_registers();
     model.reset_datapath();
 
