@@ -576,7 +576,11 @@ in the README's known issues.
        and the turned pilot at 430: 1 slip and 1 disagreement for that
        step, lock kept), seeds 1 to 40. Both fail on the tracker before the
        fix (lock lost, 3 disagreements each). Scenario weak_step_pilot
-       expects the two regions of the unfixed cases
+       expects the two regions of the unfixed cases. The model follows the
+       rule: ``crx_model_selftest`` works 18 step cases with weak pilots at
+       pilots 399 to 403 by hand from the chapter, and ``crx_pilot_model``
+       compares the pilot unit with the model on 14 of them, every event,
+       feedback value and erase bit
    * - RX18
      - At SLIP_CONFIRM 1 a weak pilot right after a confirmed slip is a
        disagreement, because the weak-pilot rule asks for an agreement at
