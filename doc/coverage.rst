@@ -34,10 +34,11 @@ annotated sources (``annotated/``) beside it.
      - Most jobs of one C++ compile (``--threads``), 4 by default and never
        more than ``JOBS``.
    * - ``COVERAGE_SKIP``
-     - Tests left out (``--skip``), names or prefixes ending in ``*``. By
-       default the throughput runs (``top_long*``), top_zero_rows1 to
-       top_zero_rows7 and top_zero_mag4, and the receiver's tests
-       (``crx_*``). ``make coverage-full`` leaves out the throughput runs
+     - Runs left out (``--skip``), test names, prefixes ending in ``*``, or
+       a name and seed (``framer:2``). By default the throughput runs
+       (``top_long*``), top_zero_rows1 to top_zero_rows7, top_zero_mag4,
+       seeds 2 and 3 of the framer and SISO unit tests, and the receiver's
+       tests (``crx_*``). ``make coverage-full`` leaves out the throughput runs
        and the receiver's tests.
    * - ``COVERAGE_CRX_RUNS``
      - List of the receiver's runs (``--add-list``),
@@ -86,7 +87,13 @@ same lines and branch arms as top_zero_rows0, at other start rows, so
 ``make coverage`` leaves them out to keep CI within its time. The CI call on
 commit cb5061a without them counted the same 869 of 870 lines and 628 of 628
 branch arms as the call with all 48 runs in Results. Their cover
-points still count, from their runs in ``make test``.
+points still count, from their runs in ``make test``. Seeds 2 and 3 of the
+framer and SISO unit tests hit exactly the lines and branch arms of seed 1,
+because Verilator starts every run from the zero state, and in the
+2-processor CI run of commit 36af95e they took 560 s of the step's run
+time. Counted again from that run's data without them, the figures and
+every cover-point row were the same (869 of 870 lines, 628 of 628 branch
+arms), so ``make coverage`` leaves them out too.
 
 The report ends with a table of the merged runs, longest first, that gives
 the points each run hits, the points that no other run hits and the rows of

@@ -232,10 +232,14 @@ def run(entry, executable, build_dir, timeout):
     return entry, passed and code == 0, code, data, covers, log_file, time.time() - start
 
 
-def skip_test(name, patterns):
-    """Match a test against names, or prefixes ending in *."""
+def skip_test(entry, patterns):
+    """Match a run against test names, prefixes ending in *, or a name and seed such as framer:2."""
+    name, seed = entry[0], entry[1]
     for pattern in filter(None, (p.strip() for p in patterns.split(","))):
-        if name == pattern or (pattern.endswith("*") and name.startswith(pattern[:-1])):
+        test, _, only_seed = pattern.partition(":")
+        if only_seed and (test != name or only_seed != str(seed)):
+            continue
+        if name == test or (test.endswith("*") and name.startswith(test[:-1])):
             return True
     return False
 
@@ -521,10 +525,11 @@ def main():
         added = [e for e in added if e[0] in args.only.split(",")]
     # Leave out the runs that match --skip, and take a further list's runs of a test in their place
     added_names = {entry[0] for entry in added}
-    left_out = [e for e in entries if skip_test(e[0], args.skip)]
-    entries = [e for e in entries if not skip_test(e[0], args.skip)]
+    left_out = [e for e in entries if skip_test(e, args.skip)]
+    entries = [e for e in entries if not skip_test(e, args.skip)]
     skipped_entries = [e for e in left_out if e[0] not in added_names]
-    skipped = sorted({e[0] for e in skipped_entries})
+    kept = {e[0] for e in entries}
+    skipped = sorted({e[0] if e[0] not in kept else f"{e[0]} seed {e[1]}" for e in skipped_entries})
     if skipped:
         log("coverage: leaving out " + ", ".join(skipped) + f", whose cover points come from {args.test_logs}")
     if added:

@@ -185,7 +185,7 @@ processor time on 8 processors of the same loaded machine (commit c5651c9).
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
 | CI time limits not shown to be met | The last full `.ci/run` (with the receiver, idle 8-core machine) took 38 minutes, 21 of them in coverage with the receiver's runs, which are now left out; a full run without them was not measured. The only 2-processor measurement (106 minutes, FEC only, loaded machine) is over the 100-minute limit. The equivalence proofs of the surviving mutants take a quarter of the processor time, because eqy proves every partition of the unit (about 2,200 to 5,300 partitions for M12, M16, M25 and M29), most of which the mutant does not touch; the coverage builds run one at a time on 2 processors and wait for the single-threaded Verilator front end. Neither is mended yet. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
-| Coverage leaves out repeated all-zero runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. `make coverage-full` runs them all. |
+| Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
