@@ -159,31 +159,44 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a) | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
-| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver, on the idle 8-core machine, `.ci/run` on a clean clone of b5e4439 with an empty HOME took 2,284 s (38 minutes): lint 60 s, test 553 s (117 passed, 1 known failure), pycheck 53 s, elab 5 s, coverage 1,613 s in one lane; formal 36 s, equiv 958 s, mutants 77 s in the other. Its coverage step failed on the Verilator draw of one receiver run, so the receiver was then left out of `make coverage`; that step, rerun alone on the same clone with its Verilator builds kept, passed in 250 s, so a full run is estimated at about 25 minutes but was not measured. On 2 processors only the FEC was measured, 106 minutes (6,377 s) on the machine loaded by other work; the 2-processor limit is not shown to be met. | `make ci` |
+| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | On commit 36af95e, with the receiver's tests and without the receiver's coverage runs, the landing CI run took 1,698 s (28 minutes) on the idle 8-core machine, and `.ci/run` on a clean clone with an empty HOME took 5,346 s (89 minutes, 9,935 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors were loaded. Its steps are in the table below. The cuts since then were each measured alone with 2 jobs on processors 2 to 7 of the loaded machine (last column of the table). A full run with the cuts and the receiver's coverage runs was not measured here. | `make ci` |
 
-The CI runs above printed these step times. The two lanes run side by side, so
-the total is less than the sum of the steps. Before the lanes, pinning and
-shortened runs, `make test` alone took 861 s of wall and 5,261 s of
-processor time on 8 processors of the same loaded machine (commit c5651c9).
+These 2-processor CI runs printed the step times below, as wall and processor
+seconds. The two lanes run side by side, so the total is less than the sum of
+the steps. The FEC-only run is of commit cb5061a and the run with the
+receiver's tests of commit 36af95e. The last column gives a step run alone
+after the cuts, with `JOBS=2` on processors 2 to 7 of the loaded machine.
 
-| Step | 2 processors, wall (s) | 2 processors, processor (s) | 6 processors, wall (s) | 6 processors, processor (s) |
-|---|---|---|---|---|
-| lint | 140 | 70 | 150 | 68 |
-| test | 3,249 | 2,467 | 2,118 | 2,456 |
-| pycheck | 210 | 162 | 84 | 152 |
-| elab | 7 | 3 | 3 | 3 |
-| coverage | 2,767 | 3,735 | 2,356 | 3,847 |
-| formal | 114 | 80 | 94 | 79 |
-| equiv | 3,617 | 2,282 | 3,089 | 2,460 |
-| mutants | 258 | 265 | 155 | 300 |
-| all of `.ci/run` | 6,377 | 9,064 | 4,716 | 9,365 |
+| Step | FEC only | With the receiver's tests | After the cuts, step alone |
+|---|---|---|---|
+| lint | 140, 70 | 92, 87 | |
+| test | 3,249, 2,467 | 2,948, 3,266 | |
+| pycheck | 210, 162 | 160, 164 | |
+| elab | 7, 3 | 10, 5 | |
+| coverage | 2,767, 3,735 | 2,135, 3,394 | 2,142, 3,838 (FEC runs) |
+| formal | 114, 80 | 76, 79 | |
+| equiv | 3,617, 2,282 | 3,049, 2,554 | 586, 978 (8 of 8 proofs) |
+| mutants | 258, 265 | 290, 386 | |
+| all of `.ci/run` | 6,377, 9,064 | 5,346, 9,935 | |
+
+The equivalence step fell because the proofs now run under one make and drop
+the partitions that only repeated another net (M12 733 partitions, M16 416,
+M25 1,525, M29 1,397, R03 187, against 2,163, 1,778, 4,028, 5,317 and 1,793
+before). `make test` gives the same processor time as before, and its long
+receiver runs now start first. The coverage call after the cuts ran the FEC's
+40 runs of the list before the framer and SISO seeds were left out, and its
+figures were again 99.9% of lines and 100.0% of branch arms. It reported a
+failure only because the branch took a merge of main while it ran. With the
+split builds it kept its 2 slots busy 90% of its wall time, against 79% in
+the run of 36af95e, but it used 13% more processor time on the loaded
+processors, so its wall time did not fall.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI time limits not shown to be met | The last full `.ci/run` (with the receiver, idle 8-core machine) took 38 minutes, 21 of them in coverage with the receiver's runs, which are now left out; a full run without them was not measured. The only 2-processor measurement (106 minutes, FEC only, loaded machine) is over the 100-minute limit. The equivalence proofs of the surviving mutants take a quarter of the processor time, because eqy proves every partition of the unit (about 2,200 to 5,300 partitions for M12, M16, M25 and M29), most of which the mutant does not touch; the coverage builds run one at a time on 2 processors and wait for the single-threaded Verilator front end. Neither is mended yet. |
+| CI time limits not shown to be met with the receiver's coverage runs | On commit 36af95e, without the receiver's coverage runs, `.ci/run` took 28 minutes on 8 processors and 89 minutes on 2 (the loaded machine). Since then the equivalence step has fallen from 2,554 to 978 processor seconds (2 jobs), coverage verilates on one slot and leaves out four unit-test runs that add no point, and the receiver's coverage runs of `dv/coverage/crx_runs.list` have been added (about 560 processor seconds when run alone). A full run with all of these changes has not been measured here. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
 | Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
