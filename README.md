@@ -179,11 +179,12 @@ after the cuts, with `JOBS=2` on processors 2 to 7 of the loaded machine.
 | mutants | 258, 265 | 290, 386 | |
 | all of `.ci/run` | 6,377, 9,064 | 5,346, 9,935 | |
 
-The equivalence step fell because the proofs now run under one make and drop
-the partitions that only repeated another net (M12 733 partitions, M16 416,
-M25 1,525, M29 1,397, R03 187, against 2,163, 1,778, 4,028, 5,317 and 1,793
-before). `make test` gives the same processor time as before, and its long
-receiver runs now start first. The coverage call after the cuts ran the FEC's
+The equivalence step fell because the proofs now run under one make and no
+longer prove repeated names, nor in M29 two wide combinational terms, as
+partitions of their own (M12 733 partitions, M16 416, M25 1,525, M29 1,397,
+R03 187, against 2,163, 1,778, 4,028, 5,317 and 1,793 before). `make test`
+was not rerun, and only the order of its list changed, so that its long
+receiver runs start first. The coverage call after the cuts ran the FEC's
 40 runs of the list before the framer and SISO seeds were left out, and its
 figures were again 99.9% of lines and 100.0% of branch arms. It reported a
 failure only because the branch took a merge of main while it ran. With the
