@@ -961,6 +961,23 @@ the synthesis memory limit for them. No receiver unit has been laid out.
      - 288,373
      - the same stage (Y), 3 endpoints, behind the buffer tree of the
        factor s - c
+   * - 7
+     - +4.0
+     - 0
+     - +11
+     - 2,015,406
+     - 278,454
+     - 287,710
+     - none failing
+   * - 8
+     - +3.6
+     - 0
+     - +35
+     - 2,015,713
+     - 278,454
+     - 287,835
+     - none failing; the worst path ends at the outlier bound of the phase
+       search's decision (X)
 
 Between the runs the failing paths were pipelined in the RTL: the phase
 search's rotations and metrics, the adaptation's gradient products and
@@ -983,5 +1000,16 @@ TNS from -169 ps to -35 ps, but the stage still misses by 21.4 ps behind
 the buffer tree of s - c. Runs 5 and 6 took 11 minutes each on 4 threads,
 with a peak of 4.6 GB. Run 6 is on the RTL of this landing except the
 frequency loop's count of fast updates, a few flops of control logic that
-were added after it and have not been synthesized. The clock is missed by
-21.4 ps, and the README lists it among the receiver's known issues.
+were added after it and have not been synthesized.
+
+Runs 7 and 8 changed no timing path on purpose. Run 7 is on the RTL after
+the register reset change, the weak-pilot rule and the frequency loop's
+count of fast updates, and run 8 on the RTL of this landing, which adds the
+slip confirmation through guarded weak pilots. Both meet 400 MHz at the
+slow corner with no failing endpoint, by +4.0 ps and +3.6 ps, and the
+derotation stage that failed run 6 no longer limits. The margin is small.
+Between runs 6 and 7 the worst slack moved by 25 ps with no change on the
+failing path, so synthesis's own variation from unrelated RTL changes is of
+that order, and the margin must be checked again after every RTL change.
+Each of the two runs took 4 to 5 minutes on 4 threads, with a peak of
+4.5 GB.
