@@ -1011,5 +1011,5 @@ derotation stage that failed run 6 no longer limits. The margin is small.
 Between runs 6 and 7 the worst slack moved by 25 ps with no change on the
 failing path, so synthesis's own variation from unrelated RTL changes is of
 that order, and the margin must be checked again after every RTL change.
-Each of the two runs took 4 to 5 minutes on 4 threads, with a peak of
+Each of the two runs took 3 to 5 minutes on 4 threads, with a peak of
 4.5 GB.
