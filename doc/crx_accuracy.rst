@@ -380,6 +380,41 @@ search's share of the penalty is measured on the float model (section
 "Phase search share"). The rest has not been split between the filter and
 the quantization.
 
+The same recipe was run again on the RTL of commit 3be8360, which has the
+register reset change, ``crx_lock`` delayed to the output words, the
+weak-pilot rule and the frequency detector's full gain counted over
+updates made with the signal present, but not yet the slip confirmation
+through guarded weak pilots (review finding RX17). It ran as ``make
+crx-accuracy-rtl CRX_RTL_JOBS=3`` on 6 processors of a shared machine,
+with the float model run again. All 55 RTL runs passed with no lock loss,
+among them seed 2 at 13.75 dB on the reference channel, and each compared
+every word with the reference model.
+
+.. list-table:: Es/N0 at a BER of 1e-2 on the RTL of commit 3be8360, ``make crx-accuracy-rtl``
+   :header-rows: 1
+
+   * - Channel
+     - RTL, mean (dB)
+     - Penalty (dB)
+     - RTL crossings by seed (dB)
+     - RTL - float model by seed (dB)
+     - RTL - float model, mean (dB)
+   * - AWGN
+     - 14.22
+     - 0.32
+     - 14.20, 14.23, 14.23, 14.20, 14.25
+     - +0.01, 0.00, -0.02, -0.03, +0.12
+     - +0.02
+   * - Reference channel
+     - 14.35
+     - 0.45
+     - 14.34, 14.36, 14.35, 14.36, 14.36
+     - -0.04, -0.18, not reached, not reached, +0.04
+     - -0.06 (seeds 1, 2 and 5)
+
+The tracking point of that run gave +0.13, +0.07, +0.07, +0.08 and +0.02 dB
+for seeds 1 to 5, with no lock loss.
+
 For tracking, the polarization turns at 50 krad/s about a random Stokes
 axis from the first word on, through the acquisition at 20 dB and the
 measurement at 14.5 dB. The difference is read off the static curve of the
@@ -427,9 +462,14 @@ AWGN, seed 1 at 13 dB (BER 2.1e-2) at word 14,093 and seed 2 at 13.5 dB
 +channel=awgn +esn0_cdb=ESN0 +measure_words=6000``. In the second run one
 word left the receiver unlocked and only partly erased (flags e0), which
 the scoreboard and the top-level checker both reported, while the
-reference model agreed with the RTL. That word breaks the invariant that
+reference model agreed with the RTL. That word broke the invariant that
 no data symbol leaves unerased while the receiver is unlocked. These runs
-fail, and they were not repeated on commit ffc950b.
+fail, and they were not repeated on commit ffc950b. Since then
+``crx_lock`` travels with the output words (chapter "Receiver interface
+specification", section "Acquisition and lock"): the word whose events
+drop lock leaves with ``crx_lock`` high and the LOCKED erasure rules, and
+every word that leaves while ``crx_lock`` is low is erased whole, which
+the top-level checker asserts in every test.
 
 Tracking
 --------
