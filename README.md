@@ -287,41 +287,48 @@ BER curves on AWGN and the reference channel and the tracking point, about
 ### Measured results
 
 Each figure was measured with the make target named beside it, on the
-receiver RTL of this landing, on a shared 8-core machine. The targets are
-those of the receiver's plan.
+receiver RTL of this landing (commit 9e09a0b or later, whose RTL is the
+same) unless the row names another commit, on a shared 8-core machine. The
+targets are those of the receiver's plan.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Output words against the reference model | every word equal | every output word, erase flag and register read equal in every top-level test (10,000 to 58,500 words each) | `make test` (crx_top_*) |
-| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,543 or 58,544 words out in order at each of three settings (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz: the reset registers; SLIP_CONFIRM 3; U = 4), 50,036 of them locked, no lock loss | `make test` (crx_top_long, crx_top_long_s1, crx_top_long_s2) |
+| Output words against the reference model | every word equal | every output word, erase flag and register read equal in every top-level test (1,240 to 58,544 words each), 75 of 75 receiver runs of the list passed | `make test` (crx_*) |
+| Throughput | every input word out, once and in order, over 50,000 gap-free words at three or more settings | 58,544 words out in order at each of three settings (16 dB, 50 krad/s, DGD 30 ps, 200 kHz, 200 MHz: the reset registers; SLIP_CONFIRM 3; U = 4), 50,036 of them locked, no lock loss | `make test` (crx_top_long, crx_top_long_s1, crx_top_long_s2) |
 | Latency | constant, at most 64 cycles from word w with gap-free input | 31 cycles after input word w+5 in every run, so 36 cycles from word w gap-free; the same with valid gaps | `make test` (bound checker of every crx_top test) |
-| Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words | `make test` (crx_top_gaps) |
-| Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,544 at 230 MHz with a random state and on the principal states at DGD 30 ps, and after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_principal, crx_top_los_return) |
-| Slips | every forced slip and quarter-turn step corrected, none unerased in a wrong quadrant, at most 180 lanes per slip | 0 failed regions, every step and forced slip confirmed and within the lane bound | `make test` (crx_top_slip, crx_top_step), `crx_pilot` at every symbol and delay-line position |
-| Tracking in the regression | 50 krad/s without lock loss | no lock loss at 50 krad/s over 50,000 locked words at 16 dB | `make test` (crx_top_long, crx_top_adapt) |
-| Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 8.2e-3 at 14.5 dB on a static channel, where theory gives 6.6e-3 and theory 0.5 dB lower gives 9.9e-3 | `make test` (crx_top_ber) |
-| Implementation penalty at pre-FEC BER 1e-2, DP-16QAM on AWGN | within 0.5 dB of theory (13.90 dB) | 0.33 dB (14.23 dB, mean of 5 seeds) | `make crx-accuracy-rtl` |
-| The same on the reference channel (random polarization, DGD 30 ps, 200 kHz, 200 MHz), after acquisition | within 0.5 dB | 0.45 dB (14.35 dB); one of 25 runs lost lock (seed 2, 13.75 dB) | `make crx-accuracy-rtl` |
-| Fixed point against the floating-point model of the same algorithms at BER 1e-2 | within 0.15 dB | AWGN +0.02 dB; reference channel -0.06 dB over the float model's seeds 1, 2 and 5 (its seeds 3 and 4 never reach 1e-2) | `make crx-accuracy-rtl` |
-| Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.12 dB | `make crx-accuracy-rtl` |
+| Valid gaps | outputs unchanged | the same input with and without random gaps gives identical output words, also across register resets | `make test` (crx_top_gaps, crx_top_preset) |
+| Acquisition | locked within 40,000 words at 16 dB, any polarization, DGD up to 30 ps, +-500 MHz, 200 kHz | locked at input word 8,545 from reset at 230 MHz, +500 MHz and -500 MHz from random states (NCO within 0.2 MHz of the offset) and on the principal states at DGD 30 ps at four sampling phases, and at word 16,508 after 8,000 words of loss of signal at -500 MHz; held to the end of each run | `make test` (crx_top_acquire, crx_top_acquire_plus500, crx_top_acquire_minus500, crx_top_acquire_principal, crx_top_los_return) |
+| Singularity (review finding RX11) | Y taps re-initialized from X, then lock on both polarizations | singular taps loaded while frozen: singularity at release 8,507, taps equal to the model, lock at word 17,053 on both polynomials | `make test` (crx_top_singular) |
+| Register writes crossing a slip and a lock loss in one word | the model's outcome | 5 of 5 write kinds (setting, FREEZE, tap load, HOLD_CMA, RESTART) on the word of a forced slip and lock loss, snapshots, IRQ clear and mask around it, equal to the model | `make test` (crx_top_cross_writes) |
+| Register reset in mid-interval (RX13) | every unit changes settings at one word, outputs independent of gaps | presetn at interval words 4, 22 and 44 and during a committed tap load: every word equal to the model and between the twins, taps as staged | `make test` (crx_top_preset) |
+| Commit word around words 0 and 63 (RX15), SLOPE_GAIN 0 and 1 (RX14) | the registers chapter's rule | writes at a-1 to a+3 commit at the model's word; SLOPE_GAIN 0 and 1 read back 2 and lock holds | `make test` (crx_top_commit_edges, crx_top_slope_min) |
+| Slips | every forced slip and quarter-turn step corrected, none unerased in a wrong quadrant, at most 180 lanes per slip | 0 failed regions, every step and forced slip confirmed and within the lane bound, also with a weak pilot among the confirming pilots; a step while one output waits for the other unlocks that output with no rotated symbol | `make test` (crx_top_slip, crx_top_step, crx_top_wait_step), `crx_pilot` at every symbol and delay-line position |
+| Tracking in the regression | 50 krad/s without lock loss | no lock loss at 50 krad/s over 50,036 locked words at 16 dB | `make test` (crx_top_long, crx_top_adapt) |
+| Pre-FEC BER near 1e-2 | within 0.5 dB of theory | 7.89e-3 at 14.5 dB on a static channel, where theory gives 6.60e-3 and theory 0.5 dB lower gives 9.88e-3 | `make test` (crx_top_ber) |
+| Phase search's share of the penalty (review finding RX6) | total within 0.5 dB | 0.21 dB on the float model (penalty 0.43 dB with the phase search, 0.22 dB with the ideal phase), against the plan's estimate of 0.16 dB | `make pycheck` (crx-phase-share) |
+| Implementation penalty at pre-FEC BER 1e-2, DP-16QAM on AWGN | within 0.5 dB of theory (13.90 dB) | 0.32 dB (14.22 dB, mean of 5 seeds), on commit 3be8360 | `make crx-accuracy-rtl` |
+| The same on the reference channel (random polarization, DGD 30 ps, 200 kHz, 200 MHz), after acquisition | within 0.5 dB | 0.45 dB (14.35 dB); no lock loss in 55 runs, on commit 3be8360 | `make crx-accuracy-rtl` |
+| Fixed point against the floating-point model of the same algorithms at BER 1e-2 | within 0.15 dB | AWGN +0.02 dB (seeds -0.03 to +0.12); reference channel -0.06 dB over the float model's seeds 1, 2 and 5 (seeds -0.18 to +0.04; its seeds 3 and 4 never reach 1e-2), on commit 3be8360 | `make crx-accuracy-rtl` |
+| Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.13 dB, on commit 3be8360 | `make crx-accuracy-rtl` |
 | Floating-point model's own penalty with its default steps | | 0.37 dB on AWGN, 0.55 dB on the reference channel | `make crx-accuracy` |
-| Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | -20.9 ps, TNS -324 ps (16 endpoints), 2,011,896 cells, 276,399 flops, 287,346 um², layout estimate +57 ps | `make synth-crx` |
+| End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 200 of 200 clean and exact at 15 dB with the FEC's registers at their reset values (seed 1 in the list; seeds 2 to 5 run by hand, each 200 of 200), 30 of 30 at 20 dB | `make test` (crx_system_long, crx_system) |
+| Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | +3.6 ps, TNS 0, no failing endpoint, 2,015,713 cells, 278,454 flops, 287,835 um², layout estimate +35 ps (run 8) | `make synth-crx` |
+| Line and branch coverage, receiver cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 92.9% or more of branch arms, 99.4% (995 of 1,001) and 97.9% (699 of 714) in all, every required point hit, 24 of 24 runs passed, on commit 13d715f with the receiver's list alone | `make coverage` |
+| Formal proofs | proved, or bounded with its depth | 4 proved by k-induction at depth 2: input unit order, tags and data; acquisition rules and timeouts; pilot delay-line order; register responses, commits, commands, snapshot and interrupt (32 processor seconds) | `make formal` |
 | Receiver mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (R03, R16), 2 waived (R05, R12) | `make mutants` |
-| End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 30 of 30 blocks clean and exact at 20 dB; at 15 dB 172 of 200 clean and 198 exact (missed) | `make test` (crx_system, crx_system_long) |
 
 ### Known issues of the receiver
 
 | Item | Reason |
 |---|---|
-| Not released | The receiver misses its end-to-end target and the clock by 21 ps, and its layout, formal proofs and coverage are not run (rows below). |
-| 400 MHz missed by 21 ps in synthesis | The whole receiver synthesized at the slow corner gave -224 ps, -67.6 ps, -20.2 ps and, on the RTL of this landing, -20.9 ps (TNS -324 ps, 16 endpoints) as the failing paths were pipelined; the last 16 endpoints are the cross product of the frequency detector's second squaring. Each unit meets the clock when synthesized alone. See the implementation notes. |
-| End to end at 15 dB | `crx_system_long` (200 FEC blocks through the reference channel at 15 dB) gives 172 clean and 198 exact blocks against 200 of each; it is listed in `dv/known_failures.list`. The blocks that the log reports are low-confidence at the FEC, whose ERASE_LIMIT the receiver's region erasures at this Es/N0 exceed. |
-| Lock losses near BER 1e-2 | In the accuracy sweep one of 55 runs on the RTL lost lock (reference channel, 13.75 dB, seed 2), and on an earlier RTL two AWGN runs at 13 and 13.5 dB did, which were not rerun. The acquisition target is at 16 dB, where no run lost lock. |
-| A word output partly erased while unlocked | In one accuracy run at 13.5 dB (`tools/sim.sh crx_top_accuracy 2 +channel=awgn +esn0_cdb=1350 +measure_words=6000`, on an earlier RTL) the word released at a lock loss left with 3 of 8 erase flags while `crx_lock` was already low; the model agrees with the RTL, so the interface chapter's rule for the word at which lock drops needs settling. This test is not in `make test`. |
-| Lock lost after relock at -500 MHz on another channel draw | The Verilator build of `crx_top_los_return` seed 1 draws another channel than the simulator (pilot lane 3, sampling phase 0.427 symbol, polarization angles 73.2, 36.5 and -34.5 degrees, DGD 30 ps at 63.6 degrees), relocks at word 16,830 after the 8,000 words of loss of signal and loses lock 37 words later on 4 disagreements; the model agrees with the RTL. The simulator's draw holds lock. This run is not in the suite, because the receiver is left out of `make coverage`. |
+| Not released | The receiver has not been laid out, and the rows below are open. |
+| Weak pilot at the step pilot (review finding RX17) | A weak pilot among a slip's confirming pilots now confirms it, but a weak pilot at the step's first pilot or just before it still gives a disagreement and then the slip, which erases two regions (320 lanes) against the target of at most 180 lanes per slip. No symbol in a wrong quadrant leaves unerased. A weak pilot is never a slip, so the fix needs a new rule and its review. |
+| 400 MHz with a small margin | Runs 7 and 8 meet the clock by +4.0 ps and +3.6 ps, while run 6, before the last control changes, missed by 21.4 ps on a path that later runs did not change. The margin must be checked after every RTL change. See the implementation notes. |
+| Lock losses near BER 1e-2 | In the sweep of commit 3be8360 no run lost lock. On earlier RTL one run on the reference channel at 13.75 dB and two AWGN runs at 13 and 13.5 dB did, and the last two were not rerun. |
+| Detector gain before lock | At full gain the frequency detector also follows its own noise while CMA converges. In one draw the oscillator wandered to +516 MHz before lock, 34 MHz short of the point where a -500 MHz carrier would alias and hold the receiver until ACQ_TIMEOUT. A higher FD_THRESH reset value would help and has not been tried. |
 | Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
-| presetn in mid-stream (review finding RX13) | A register reset sets the committed settings at once, so for the rest of that 64-word interval some units use the old settings and others the reset values, depending on valid gaps. Not fixed. |
-| SLOPE_GAIN 0 and 1 (review finding RX14) | The locked frequency loop is unstable at these two values, which the register accepts. Not fixed; the reset value 4 is stable. |
-| Weak pilot at a slip (review findings RX17 to RX19) | A weak pilot among a slip's confirming pilots, or just before its first one, turns the slip into disagreements: up to four event words and four erased regions, so at SLIP_CONFIRM 3 with LOSS_LIMIT 4 one quarter-turn step can drop lock, and the target of at most 180 erased lanes per slip is missed. At SLIP_CONFIRM 1 a weak pilot after a confirmed slip also disagrees, and the pilot chapter gives two outcomes for a turned weak pilot. Not fixed. |
-| Singularity at the top level (review finding RX11) | The timeout bound is shown in the pilot unit testbench only; no top-level test reaches a singularity. |
-| Coverage, formal proofs and layout | `make coverage`, `make formal` and `make pnr` cover the FEC only. One coverage run that included the receiver's runs (the CI run of b5e4439) counted 99.8% of the receiver's lines and 99.4% of its branch arms, but its Verilator draw of `crx_top_los_return` failed (row above), so the receiver was left out of `make coverage` and has no cover-point plan yet. |
+| Singularity only from loaded taps | The top-level singularity test reaches it through a host tap load. No channel state is known that drives CMA from the initialized taps into a singularity, so the repeated-timeout case of RX11 is shown in the pilot unit testbench only. |
+| Receiver cover points no run reaches | acq_rule.acq_timeout, acq_rule.sync_timeout and acq_transition.sync_lane (taken in the pilot unit testbench only), reg_cross.refused.slip.loss, pilot_lane.x.delay2, pilot_lane.y.delay2, pilot_lane.x.next_word, los.sync, pslverr.read_unmapped and pslverr.tap_index_range at the top level (the last two are taken in the registers testbench). The chapter "Receiver verification plan" names the test that should reach each. |
+| Random receiver draws in Verilator | `crx_top_random` seeds 4, 8 and 11 stop at time 0 in Verilator because their crossing write does not randomize there; they are in no list. Points required of `crx_top_random` depend on Verilator's draws. |
+| Pilot erase decisions not proved | The formal proofs cover the pilot unit's delay-line order only. Its erase decisions are checked in simulation (pilot checker, pilot unit testbench, top-level scoreboard). |
+| Layout | `make pnr` lays out the FEC only. |
