@@ -158,7 +158,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a) | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
-| Simulation speed, full design | | 545 to 1,083 cycles/s with compile (about 206,000 cycles in 191 to 378 s for each of the five top_long runs of one CI run) | `make test` (top_long) |
+| Simulation speed, full design | | 201 to 459 cycles/s with compile in the two 2-processor CI runs of this README (top_long: 206,249 cycles in 450 s and 497 s; top_long_s1 to s4: 42,411 to 43,435 cycles in 111 s to 211 s each) | `make test` (top_long, top_long_s1 to s4) |
 | CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | On commit 36af95e, with the receiver's tests and without the receiver's coverage runs, the landing CI run took 1,698 s (28 minutes) on the idle 8-core machine, and `.ci/run` on a clean clone with an empty HOME took 5,346 s (89 minutes, 9,935 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors were loaded. Its steps are in the table below. The cuts since then were each measured alone with 2 jobs on processors 2 to 7 of the loaded machine (last column of the table). A full run with the cuts and the receiver's coverage runs was not measured here. | `make ci` |
 
 These 2-processor CI runs printed the step times below, as wall and processor
