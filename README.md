@@ -159,25 +159,29 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a) | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 201 to 459 cycles/s with compile in the two 2-processor CI runs of this README (top_long: 206,249 cycles in 450 s and 497 s; top_long_s1 to s4: 42,411 to 43,435 cycles in 111 s to 211 s each) | `make test` (top_long, top_long_s1 to s4) |
-| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | On commit 36af95e, with the receiver's tests and without the receiver's coverage runs, the landing CI run took 1,698 s (28 minutes) on the idle 8-core machine, and `.ci/run` on a clean clone with an empty HOME took 5,346 s (89 minutes, 9,935 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors were loaded. Its steps are in the table below. The cuts since then were each measured alone with 2 jobs on processors 2 to 7 of the loaded machine (last column of the table). A full run with the cuts and the receiver's coverage runs was not measured here. | `make ci` |
+| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver's tests, its coverage runs and proofs and the CI cuts, `.ci/run` on a clean clone of commit 13d715f with an empty HOME took 5,041 s (84 minutes, 9,617 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors ran other work. On 8 processors only the earlier commit 36af95e was measured on an idle machine, 1,698 s (28 minutes) in its landing CI; commit 52acdc2, which adds the last pilot change and documents to 13d715f, took 1,911 s (32 minutes, every step passed) on 6 processors (`taskset -c 2-7`) while processors 0 and 1 finished the run above. | `make ci` |
 
 These 2-processor CI runs printed the step times below, as wall and processor
 seconds. The two lanes run side by side, so the total is less than the sum of
-the steps. The FEC-only run is of commit cb5061a and the run with the
-receiver's tests of commit 36af95e. The last column gives a step run alone
-after the cuts, with `JOBS=2` on processors 2 to 7 of the loaded machine.
+the steps. The FEC-only run is of commit cb5061a, the run with the
+receiver's tests of commit 36af95e, and the run with the receiver's
+coverage runs and proofs and the cuts of commit 13d715f. The fourth column
+gives a step run alone after the cuts, with `JOBS=2` on processors 2 to 7
+of the loaded machine. The run of 13d715f still ran seeds 2 and 3 of the
+framer and SISO unit tests in its coverage step, which were left out after
+it.
 
-| Step | FEC only | With the receiver's tests | After the cuts, step alone |
-|---|---|---|---|
-| lint | 140, 70 | 92, 87 | |
-| test | 3,249, 2,467 | 2,948, 3,266 | |
-| pycheck | 210, 162 | 160, 164 | |
-| elab | 7, 3 | 10, 5 | |
-| coverage | 2,767, 3,735 | 2,135, 3,394 | 2,142, 3,838 (FEC runs) |
-| formal | 114, 80 | 76, 79 | |
-| equiv | 3,617, 2,282 | 3,049, 2,554 | 586, 978 (8 of 8 proofs) |
-| mutants | 258, 265 | 290, 386 | |
-| all of `.ci/run` | 6,377, 9,064 | 5,346, 9,935 | |
+| Step | FEC only | With the receiver's tests | After the cuts, step alone | With the receiver's coverage and proofs, after the cuts |
+|---|---|---|---|---|
+| lint | 140, 70 | 92, 87 | | 96, 83 |
+| test | 3,249, 2,467 | 2,948, 3,266 | | 2,461, 3,283 |
+| pycheck | 210, 162 | 160, 164 | | 98, 173 |
+| elab | 7, 3 | 10, 5 | | 5, 5 |
+| coverage | 2,767, 3,735 | 2,135, 3,394 | 2,142, 3,838 (FEC runs) | 2,381, 4,361 |
+| formal | 114, 80 | 76, 79 | | 120, 121 |
+| equiv | 3,617, 2,282 | 3,049, 2,554 | 586, 978 (8 of 8 proofs) | 1,310, 1,196 |
+| mutants | 258, 265 | 290, 386 | | 398, 395 |
+| all of `.ci/run` | 6,377, 9,064 | 5,346, 9,935 | | 5,041, 9,617 |
 
 The equivalence step fell because the proofs now run under one make and no
 longer prove repeated names, nor in M29 two wide combinational terms, as
@@ -197,7 +201,7 @@ processors, so its wall time did not fall.
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI time limits not shown to be met with the receiver's coverage runs | On commit 36af95e, without the receiver's coverage runs, `.ci/run` took 28 minutes on 8 processors and 89 minutes on 2 (the loaded machine). Since then the equivalence step has fallen from 2,554 to 978 processor seconds (2 jobs), coverage verilates on one slot and leaves out four unit-test runs that add no point, and the receiver's coverage runs of `dv/coverage/crx_runs.list` have been added (about 560 processor seconds when run alone). A full run with all of these changes has not been measured here. |
+| CI time on 8 idle processors not measured for this landing | The 2-processor limit is met (84 minutes on commit 13d715f). The last idle 8-processor measurement is of commit 36af95e (28 minutes), before the receiver's coverage runs and proofs joined; a 6-processor run of this landing's commit took 32 minutes (1,911 s) while it shared the machine with the 2-processor run for its first 24 minutes, so the half hour on 8 processors is likely but not shown. The equivalence proofs of M16 and M29 still take most of that step, and the C++ compile of the FEC's top-level coverage build is its longest single job. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
 | Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
 | Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
