@@ -210,22 +210,33 @@ word 0.
 Frame quality drop
 ~~~~~~~~~~~~~~~~~~
 
-A block that was framed at a wrong phase matches its marker every time and
-still fails its checks. This happens with an all-zero payload, whose column
-parity rows 120, 124 and 127 repeat row 0, alignment word included. Such a
-block can even decode to a codeword, but the decoder moves its alignment
-field away from the alignment word. A block at the true phase keeps its
-alignment field through the decoder, even when the channel is so noisy that
-the block is uncorrectable, because its marker matched before decoding.
+A wrong phase can match its marker in every block. This happens with an
+all-zero payload, whose column parity rows 120, 124 and 127 repeat row 0,
+alignment word included, and with a payload that carries a copy of the
+alignment word at the same place in every block. The blocks framed at such a
+phase fail decoding, or decode with their alignment field moved away from
+the alignment word, and while the framer sits there the true phase matches
+its marker in every block too. At the true phase a block in noise can also be
+uncorrectable, but no other phase matches in every block unless the payload
+repeats the marker.
 
-The framer therefore counts, in release order, the released blocks of its
-current lock that had no marker miss and whose decoded alignment field differs
-from the alignment word in more than FAIL_DIST bits. The alignment word and
-FAIL_DIST are the values that the block sampled. Any other released block of
-the current lock resets the count, uncorrectable blocks included. Blocks
-framed before the current lock are ignored. When the count reaches FAIL_LIMIT
-(0 disables the rule), the framer drops lock between the input words accepted
-in cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
+While locked, the framer therefore also evaluates every position that is not
+the marker position of a grid block, in detection order and with the ALIGN
+and FRAMER values that it would use in hunt. A framed block has a rival when
+one of these evaluations matched after the previous marker check of the
+current lock and before the block's own marker check, which at most covers
+the 16,383 positions before its marker. The evaluation that completes the
+lock counts as a marker check, so the block framed at the lock position never
+has a rival, and positions evaluated before the lock never count.
+
+The framer counts, in release order, the released blocks of its current lock
+that had no marker miss, had a rival, and are uncorrectable or have a decoded
+alignment field that differs from the alignment word in more than FAIL_DIST
+bits. The alignment word and FAIL_DIST are the values that the block sampled.
+Any other released block of the current lock resets the count. Blocks framed
+before the current lock are ignored. When the count reaches FAIL_LIMIT (0
+disables the rule), the framer drops lock between the input words accepted in
+cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
 
 * the framed block still arriving at that point completes and is flagged
   lock-lost,
@@ -233,21 +244,14 @@ in cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
   order after the start of that block, among the markers already evaluated
   at that point, or failing that the first match found afterwards.
 
-The default FAIL_DIST of 4 leaves a margin on both sides. At the true phase,
-with the default tables and channel LLRs of one LSB per LLR unit, 0.5% of the
-blocks at an Eb/N0 of 3.8 dB (payload BER 1.0e-2) and 8% at 3.4 dB had a
-decoded field more than 4 bits off, so four such blocks in a row are not
-expected in the accuracy range. At a wrong phase of a clean all-zero payload
-with the default word, the decoded field was 6 to 32 bits off for every LLR
-magnitude from 2 to 15. The distance at a wrong phase depends on the
-alignment word and the LLR magnitude, and some other words came within 3 bits,
-so you should check a new word with ``dv/py/drop_margin.py --align WORD``, or
-set FAIL_LIMIT to 0. In noise, a wrong
-phase of an all-zero payload often decodes to the all-zero payload block
-itself, whose payload is right. The rule may then keep that phase until the
-payload changes and the markers miss. ``make pycheck`` repeats this
-measurement and fails when the default settings no longer separate the two
-phases.
+A random payload gives a rival by chance in about 4.5e-6 of the blocks at the
+default THRESHOLD of 8, so uncorrectable blocks at the true phase near the
+decoder's threshold do not drop lock. A payload that repeats the marker, or
+an all-zero payload, gives a rival in every block at the true phase as well,
+and there FAIL_LIMIT uncorrectable blocks in a row drop lock, as they do at
+the wrong phase. A THRESHOLD far above 8 makes chance rivals common. You can
+check the margins of a new alignment word or THRESHOLD with
+``dv/py/drop_margin.py``, which ``make pycheck`` runs at the default settings.
 
 With LOCK_COUNT = 1 the framer locks at that candidate at once. The candidate
 lies inside the block flagged lock-lost, or inside the block that ended with
@@ -258,8 +262,10 @@ drop. A write to ALIGN_LO, ALIGN_HI or FRAMER that applies to the word
 accepted in cycle R + 1 finds the framer locked again and leaves the new lock
 in place.
 
-So a wrong phase is left for the next phase in stream order, and an all-zero
-payload on a clean channel reaches the true phase after at most three drops. The chapter "Framer
+So a wrong phase is left for the next phase in stream order. On a clean
+channel an all-zero payload reaches the true phase after at most three drops,
+and a payload with a copy of the alignment word at one place in every block
+after at most one. The chapter "Framer
 and conditioner", section "Cases the interface leaves open", settles which
 block a drop flags, a drop that relocks at once, and lock changes in the
 three words before a drop.
@@ -272,9 +278,10 @@ ALIGN and FRAMER registers as written by APB accesses that completed in cycle
 t or earlier, in every evaluation while it is not locked. A write to ALIGN_LO,
 ALIGN_HI or FRAMER that completes in cycle c while it is not locked also
 clears the candidate, so the evaluation of the word accepted in cycle c hunts
-from the start. While locked it loads these values only in the evaluation
-that checks the marker of a framed block, and the loaded values apply to that
-check.
+from the start. While locked it loads these values only in the evaluations
+that check the marker of a block of the grid, framed or not, and the loaded
+values apply to that check. The rival evaluations of the other positions
+(section "Frame quality drop") use ALIGN and THRESHOLD as in hunt.
 
 Every other receive setting (GAIN, FLOOR, ERASE_LIMIT, the mean table, the
 alpha and beta tables, early termination, and the alignment word and FAIL_DIST
@@ -430,8 +437,9 @@ Error cases
      - Nothing is framed and nothing is output
    * - Decoder fails
      - Decisions are output, uncorrectable set
-   * - FAIL_LIMIT blocks in a row with matching markers and a decoded
-       alignment field more than FAIL_DIST bits off
+   * - FAIL_LIMIT blocks in a row with matching markers and a rival, each
+       uncorrectable or with a decoded alignment field more than FAIL_DIST
+       bits off
      - Lock dropped, the block arriving is flagged lock-lost
    * - Wholly erased or all-zero block
      - low_confidence set, never clean
@@ -510,7 +518,7 @@ gets pslverr and has no effect.
        19..16 FAIL_LIMIT (4), 26..20 FAIL_DIST (4). A LOCK_COUNT or
        UNLOCK_COUNT written as 0 is stored as 1. A FAIL_LIMIT of 0 is
        stored as 0 and disables the quality drop. A FAIL_DIST of 64 or more
-       counts no block.
+       leaves only uncorrectable blocks to count.
    * - 0x014
      - COND
      - RW
