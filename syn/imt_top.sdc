@@ -7,11 +7,17 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets
-# The neighbouring blocks launch and capture on clk, so each side of a port
-# keeps 30% of the period and the wire between them gets the rest.
-set port_max_delay [expr {0.30 * $clk_period}]
-set input_min_delay 50
-set output_min_delay -25
+# A path between two units runs through the driver's output, the wire and the
+# receiver's input. Each unit sees the other 70% of the period as external
+# delay, so its own part of a port path keeps 30% less the setup uncertainty,
+# and two connected units leave 40% of the period to the wire. Every output
+# holds its old value at least as long as every input assumes, so the
+# minimum delays compose too.
+set port_side_share 0.30
+set port_max_delay [expr {(1.0 - $port_side_share) * $clk_period}]
+set port_min_delay 50
+set input_min_delay $port_min_delay
+set output_min_delay [expr {-$port_min_delay}]
 
 # Collect the ports
 set clk_port [get_ports clk]
