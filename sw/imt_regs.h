@@ -95,7 +95,7 @@
 #define IMT_ALIGN_LO_RESET      0x6C47F902u
 #define IMT_ALIGN_HI_RESET      0xB5D38A1Eu
 #define IMT_FRAMER_RESET        0x00445308u
-#define IMT_COND_RESET          0x01180108u
+#define IMT_COND_RESET          0x00630108u
 #define IMT_IRQ_MASK_RESET      0x00000000u
 #define IMT_MEAN_RESET(i)       (0x00001000u | ((uint32_t)(i) < 12u ? 8u + 2u * (uint32_t)(i) : 31u))
 #define IMT_ALPHA_RESET(m)      ((m) <= 2u ? 8u : (m) <= 4u ? 10u : 12u)
