@@ -140,7 +140,7 @@ held word and not the word on the port. The source sees ready again in slot
 1, where it presents its word 1. Slot counting continues while ready is
 masked, so ``ev_tx_block`` still pulses in slot 89 of a held block, and the
 alignment word of the block that starts with the held word is the ALIGN value
-in the cycle of its hidden slot 0.
+in the cycle that took and held the word.
 
 Only the payload is replaced by zeros out of step. Every block still carries
 its alignment word and parity, so a receiver stays locked.
