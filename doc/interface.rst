@@ -441,8 +441,10 @@ Error cases
        uncorrectable or with a decoded alignment field more than FAIL_DIST
        bits off
      - Lock dropped, the block arriving is flagged lock-lost
-   * - Wholly erased or all-zero block
+   * - Wholly erased block
      - low_confidence set, never clean
+   * - Block of zero LLRs
+     - low_confidence set while FLOOR is 1 or more
    * - Transmit underrun
      - Zeros sent, counted, sticky interrupt bit, transmitter resynchronizes
    * - APB access to an unmapped address
