@@ -205,7 +205,8 @@ rx_lock rises in cycle t + 4, where t is the cycle that accepted the word
 holding the last bit of the marker that completed the lock. It falls in
 cycle t + 4 of the marker that made the last miss, or in cycle R + 2 for a
 drop by the decoder (below), where R is the cycle of the releasing block's
-word 0.
+word 0. When a loss by misses and a new lock come from the same word,
+rx_lock stays high, and both events are raised and counted.
 
 Frame quality drop
 ~~~~~~~~~~~~~~~~~~
