@@ -401,7 +401,12 @@ Events and status
 
 ``pil_ev_flags`` is the flag field of word w. Every event bit is 0 outside
 the state that produces it. Every event bit, ``pil_fb_quad_*``,
-``pil_fb_pilot_*`` and ``pil_fb_dd_*`` are 0 while ``pil_ev_valid`` is low. The status outputs hold:
+``pil_fb_pilot_*`` and ``pil_fb_dd_*`` are 0 while ``pil_ev_valid`` is low.
+
+The status outputs change at the end of the release cycle of the word whose
+events change them. A PILOT_STATUS read in that release cycle still shows
+the values from before the word, and a read in a later cycle shows the new
+ones. They hold:
 
 .. list-table::
    :header-rows: 1
