@@ -118,6 +118,10 @@ input word (0..20) is not known to the receiver, which finds it.
      - Gray 16QAM per polarization, levels -3, -1, +1, +3 per dimension. Per
        dimension a sign bit (0 for positive) and an amplitude bit (0 for the
        inner level)
+   * - Data bits
+     - Independent and uniform, as a scrambler upstream gives them.
+       Acquisition and the targets hold for such data only, and nearly
+       constant data may never pass the lane search
    * - Pilot symbol
      - (+-3, +-3). Pilot k carries bits b[2k] on I and b[2k+1] on Q of its
        polarization's sequence, 0 giving +3. X uses b[n] = b[n-6] xor b[n-7]
