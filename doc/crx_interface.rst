@@ -209,7 +209,10 @@ Error cases
        restarts in CMA with its current taps
    * - Sample slip upstream (a sample dropped or repeated)
      - The pilot lane moves, the pilots disagree, LOSS_LIMIT events drop
-       lock, and the receiver acquires again
+       lock, and the receiver acquires again. Until lock drops, regions that
+       the pilot rules leave unerased can carry wrong data, and the words of
+       the first few hundred after the new lock can carry errors while the
+       equalizer settles. Neither error count is bounded
    * - Pilot lane not found (margin not met, or lanes more than two symbols
        apart)
      - The search repeats while the state is LANE
