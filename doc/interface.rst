@@ -247,12 +247,24 @@ cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
 
 A random payload gives a rival by chance in about 4.5e-6 of the blocks at the
 default THRESHOLD of 8, so uncorrectable blocks at the true phase near the
-decoder's threshold do not drop lock. A payload that repeats the marker, or
-an all-zero payload, gives a rival in every block at the true phase as well,
-and there FAIL_LIMIT uncorrectable blocks in a row drop lock, as they do at
-the wrong phase. A THRESHOLD far above 8 makes chance rivals common. You can
-check the margins of a new alignment word or THRESHOLD with
+decoder's threshold do not drop lock. A THRESHOLD far above 8 makes chance
+rivals common. A payload that repeats the marker gives a rival in every block
+at the true phase as well, and so does every payload whose period divides 120
+bits (all zeros, all ones, 0x55 fill), because column parity rows 120, 124 and
+127 then repeat row 0. With such a payload, FAIL_LIMIT uncorrectable blocks in
+a row drop lock at the true phase, as they do at a wrong phase. For an
+all-zero payload at the default settings this gave 26 drops in 200 blocks at
+an Eb/N0 of 4.0 dB and none at 4.2 dB. You can check the margins of another
+alignment word, THRESHOLD, FAIL_DIST or FAIL_LIMIT with
 ``dv/py/drop_margin.py``, which ``make pycheck`` runs at the default settings.
+
+A payload can also make another phase a valid block that carries the
+alignment word. For example, a copy of the word at row 8, column 0 of an
+otherwise all-zero payload makes the phase of row 127 an exact codeword with
+the word in row 0. Every block framed there is clean and its payload is
+wrong, so it is never counted and the phase is never left. No rule of the
+framer can tell two valid framings of one stream apart. Such payloads must be
+kept off the link, for example by a scrambler upstream.
 
 With LOCK_COUNT = 1 the framer locks at that candidate at once. The candidate
 lies inside the block flagged lock-lost, or inside the block that ended with
@@ -266,7 +278,7 @@ in place.
 So a wrong phase is left for the next phase in stream order. On a clean
 channel an all-zero payload reaches the true phase after at most three drops,
 and a payload with a copy of the alignment word at one place in every block
-after at most one. The chapter "Framer
+and random data elsewhere after at most one. The chapter "Framer
 and conditioner", section "Cases the interface leaves open", settles which
 block a drop flags, a drop that relocks at once, and lock changes in the
 three words before a drop.
