@@ -228,7 +228,9 @@ one of these evaluations matched after the previous marker check of the
 current lock and before the block's own marker check, which at most covers
 the 16,383 positions before its marker. The evaluation that completes the
 lock counts as a marker check, so the block framed at the lock position never
-has a rival, and positions evaluated before the lock never count.
+has a rival, and positions evaluated before the lock never count. When a
+quality drop locks at once on a candidate evaluated before the drop, the
+window opens at the drop.
 
 The framer counts, in release order, the released blocks of its current lock
 that had no marker miss, had a rival, and are uncorrectable or have a decoded
