@@ -528,7 +528,8 @@ module imt_out (
       rx_out_status <= (rel_v_s2 && rel_last_s2) ? rel_status_s2 : {STATUS_W{1'b0}};
       fb_valid <= rel_v_s2 && rel_first_s2;
       fb_fail <= rel_v_s2 && rel_first_s2
-          && rel_align_dist_over_s2 && !rel_status_s2[IMT_ST_MARK_MISS];
+          && (rel_status_s2[IMT_ST_UNCORR] || rel_align_dist_over_s2)
+          && !rel_status_s2[IMT_ST_MARK_MISS];
       fb_epoch <= (rel_v_s2 && rel_first_s2) ? rel_epoch_s2 : {IMT_EPOCH_W{1'b0}};
     end
   end

@@ -75,6 +75,7 @@ module imt_rx_framer (
   wire         bound_first_last;
   wire [ 14:0] bound_first_next;
   wire [159:0] bound_first_next_above;
+  wire         bound_second;
   wire         any_first;
   wire [  7:0] any_first_off;
   wire         any_first_here;
@@ -82,6 +83,7 @@ module imt_rx_framer (
   wire         any_first_last;
   wire [ 14:0] any_first_next;
   wire [159:0] any_first_next_above;
+  wire         any_second;
 
   // Block marks
   wire         mark_sob;
@@ -91,6 +93,7 @@ module imt_rx_framer (
   wire [  7:0] mark_eob_lane;
   wire         mark_lost;
   wire         mark_miss;
+  wire         mark_rival;
   wire [  2:0] mark_epoch;
 
   // Quality drop, aligned with the word after the releasing cycle
@@ -174,13 +177,15 @@ module imt_rx_framer (
       .bound_first_last      (bound_first_last),
       .bound_first_next      (bound_first_next),
       .bound_first_next_above(bound_first_next_above),
+      .bound_second          (bound_second),
       .any_first             (any_first),
       .any_first_off         (any_first_off),
       .any_first_here        (any_first_here),
       .any_first_fired       (any_first_fired),
       .any_first_last        (any_first_last),
       .any_first_next        (any_first_next),
-      .any_first_next_above  (any_first_next_above)
+      .any_first_next_above  (any_first_next_above),
+      .any_second            (any_second)
   );
 
   imt_rx_framer_lock u_lock (
@@ -206,6 +211,7 @@ module imt_rx_framer (
       .bound_first_last      (bound_first_last),
       .bound_first_next      (bound_first_next),
       .bound_first_next_above(bound_first_next_above),
+      .bound_second          (bound_second),
       .any_first             (any_first),
       .any_first_off         (any_first_off),
       .any_first_here        (any_first_here),
@@ -213,6 +219,7 @@ module imt_rx_framer (
       .any_first_last        (any_first_last),
       .any_first_next        (any_first_next),
       .any_first_next_above  (any_first_next_above),
+      .any_second            (any_second),
       .frm_state_q           (frm_state_q),
       .frm_grid_above_q      (frm_grid_above_q),
       .frm_shadow_q          (frm_shadow_q),
@@ -235,6 +242,7 @@ module imt_rx_framer (
       .mark_eob_lane         (mark_eob_lane),
       .mark_lost             (mark_lost),
       .mark_miss             (mark_miss),
+      .mark_rival            (mark_rival),
       .mark_epoch            (mark_epoch)
   );
 
@@ -249,6 +257,8 @@ module imt_rx_framer (
       .frm_fail_lim_q(frm_fail_lim_q),
       .sm_acq        (sm_acq),
       .sm_loss       (sm_loss),
+      .mark_eob      (mark_eob),
+      .mark_rival    (mark_rival),
       .qd_drop_s3    (qd_drop_s3),
       .rx_lock       (rx_lock),
       .ev_lock_acq   (ev_lock_acq),

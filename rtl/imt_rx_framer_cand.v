@@ -27,13 +27,15 @@ module imt_rx_framer_cand (
     output wire         bound_first_last,
     output wire [ 14:0] bound_first_next,
     output wire [159:0] bound_first_next_above,
+    output wire         bound_second,
     output wire         any_first,
     output wire [  7:0] any_first_off,
     output wire         any_first_here,
     output wire         any_first_fired,
     output wire         any_first_last,
     output wire [ 14:0] any_first_next,
-    output wire [159:0] any_first_next_above
+    output wire [159:0] any_first_next_above,
+    output wire         any_second
 );
 
   `include "imt_params.vh"
@@ -108,7 +110,6 @@ module imt_rx_framer_cand (
   wire              shadow_second;
   wire [NEXT_W-1:0] shadow_second_next;
   wire [ LANES-1:0] shadow_second_next_above;
-  wire              any_second;
   wire [NEXT_W-1:0] any_second_next;
   wire [ LANES-1:0] any_second_next_above;
 
@@ -167,7 +168,7 @@ module imt_rx_framer_cand (
   );
 
   // Select the shadow search while a quality drop takes the shadow
-  wire bound_second = take_shadow_early ? shadow_second : grid_second;
+  assign bound_second = take_shadow_early ? shadow_second : grid_second;
   wire [NEXT_W-1:0] bound_second_next = take_shadow_early ? shadow_second_next : grid_second_next;
   wire [LANES-1:0]  bound_second_next_above = take_shadow_early ? shadow_second_next_above : grid_second_next_above;
 

@@ -23,6 +23,7 @@ module imt_rx_framer_lock (
     input  wire         bound_first_last,
     input  wire [ 14:0] bound_first_next,
     input  wire [159:0] bound_first_next_above,
+    input  wire         bound_second,
     input  wire         any_first,
     input  wire [  7:0] any_first_off,
     input  wire         any_first_here,
@@ -30,6 +31,7 @@ module imt_rx_framer_lock (
     input  wire         any_first_last,
     input  wire [ 14:0] any_first_next,
     input  wire [159:0] any_first_next_above,
+    input  wire         any_second,
     output reg  [  1:0] frm_state_q,
     output reg  [159:0] frm_grid_above_q,
     output reg          frm_shadow_q,
@@ -52,6 +54,7 @@ module imt_rx_framer_lock (
     output reg  [  7:0] mark_eob_lane,
     output reg          mark_lost,
     output reg          mark_miss,
+    output reg          mark_rival,
     output reg  [  2:0] mark_epoch
 );
 
@@ -101,6 +104,8 @@ module imt_rx_framer_lock (
   reg                      frm_eob_lost_q;
   reg                      frm_eob_miss_q;
   reg  [  IMT_EPOCH_W-1:0] frm_eob_epoch_q;
+  reg                      frm_eob_rival_q;
+  reg                      frm_rival_q;
 
   // Offsets whose block would start at or before the last framed bit
   wire [         LANE_W:0] fired_limit = {1'b0, frm_eob_lane_q} + {1'b0, EOB_SHIFT};
@@ -110,6 +115,19 @@ module imt_rx_framer_lock (
   wire [       LANE_W-1:0] last_limit = frm_last_eob_lane_q - SOB_PREV_SHIFT;
 
   wire [        PAD_W-1:0] match_pad = {{PAD_W - LANES{1'b0}}, srch_match_s3};
+
+  // Matches of the word below and above the tracked position. A drop that
+  // takes the shadow moves that position before the word. The drop arrives
+  // late, so it selects between two finished reductions.
+  wire [        LANES-1:0] grid_below = ~{1'b1, frm_grid_above_q[LANES-1:1]};
+  wire [        LANES-1:0] shadow_below = ~{1'b1, shadow_above_in[LANES-1:1]};
+  wire                     grid_match_above = |(srch_match_s3 & frm_grid_above_q);
+  wire                     grid_match_below = |(srch_match_s3 & grid_below);
+  wire                     shadow_match_above = |(srch_match_s3 & shadow_above_in);
+  wire                     shadow_match_below = |(srch_match_s3 & shadow_below);
+  wire                     rival_any = |srch_match_s3;
+  wire                     rival_above = take_shadow_early ? shadow_match_above : grid_match_above;
+  wire                     rival_below = take_shadow_early ? shadow_match_below : grid_match_below;
 
   // Next state
   reg  [              1:0] st;
@@ -130,6 +148,8 @@ module imt_rx_framer_lock (
   reg                      eob_lost;
   reg                      eob_miss;
   reg  [  IMT_EPOCH_W-1:0] eob_epoch;
+  reg                      eob_rival;
+  reg                      rival;
   reg                      last_eob;
   reg  [       LANE_W-1:0] last_eob_lane;
   reg  [  IMT_EPOCH_W-1:0] epoch;
@@ -147,6 +167,7 @@ module imt_rx_framer_lock (
   reg                      lock_here;
   reg                      lock_fired;
   reg                      lock_last;
+  reg                      lock_rival;
   reg                      sob_here;
   reg                      fired;
   reg                      framed;
@@ -199,6 +220,8 @@ module imt_rx_framer_lock (
     eob_lost        = frm_eob_lost_q;
     eob_miss        = frm_eob_miss_q;
     eob_epoch       = frm_eob_epoch_q;
+    eob_rival       = frm_eob_rival_q;
+    rival           = frm_rival_q;
     last_eob        = frm_last_eob_q;
     last_eob_lane   = frm_last_eob_lane_q;
     epoch           = frm_epoch_q;
@@ -212,6 +235,7 @@ module imt_rx_framer_lock (
     mark_eob_lane   = {LANE_W{1'b0}};
     mark_lost       = 1'b0;
     mark_miss       = 1'b0;
+    mark_rival      = 1'b0;
     mark_epoch      = {IMT_EPOCH_W{1'b0}};
     hit             = 1'b0;
     hunt_en         = 1'b0;
@@ -224,6 +248,7 @@ module imt_rx_framer_lock (
     lock_here       = 1'b0;
     lock_fired      = 1'b0;
     lock_last       = 1'b0;
+    lock_rival      = 1'b0;
     sob_here        = 1'b0;
     fired           = 1'b0;
     framed          = 1'b0;
@@ -256,6 +281,7 @@ module imt_rx_framer_lock (
           miss_cnt   = 4'd0;
           fail_lim   = frm_fail_lim_s3;
           tgt_framed = 1'b0;
+          rival      = 1'b0;
         end
       end
     end
@@ -279,6 +305,7 @@ module imt_rx_framer_lock (
           mark_eob_lane = eob_lane;
           mark_lost     = eob_lost;
           mark_miss     = eob_miss;
+          mark_rival    = eob_rival;
           mark_epoch    = eob_epoch;
           eob_pend      = 1'b0;
           last_eob      = 1'b1;
@@ -304,6 +331,7 @@ module imt_rx_framer_lock (
               eob_lost        = 1'b0;
               eob_miss        = 1'b0;
               eob_epoch       = epoch;
+              eob_rival       = 1'b0;
             end
             tgt_framed = framed;
             sob_done   = !hit;
@@ -311,6 +339,12 @@ module imt_rx_framer_lock (
           end
 
           if (hit) begin
+            // Close the rival window at the marker and open the next above it
+            if (tgt_framed) begin
+              eob_rival = rival || rival_below;
+            end
+            rival = rival_above;
+
             // Check the marker with the settings of this word
             fail_lim = frm_fail_lim_s3;
             sob_done = 1'b0;
@@ -340,6 +374,7 @@ module imt_rx_framer_lock (
               tgt_framed           = 1'b0;
             end
           end else begin
+            rival    = rival || rival_any;
             grid_cnt = grid_cnt - 1'b1;
             if (!(grid_cnt == {GRID_W{1'b0}} && grid_off <= SOB_PREV_MAX)) begin
               record_en  = !shadow;
@@ -360,6 +395,7 @@ module imt_rx_framer_lock (
                 lock_here  = grid_off > SOB_PREV_MAX;
                 lock_fired = {1'b0, grid_off} <= fired_limit;
                 lock_last  = last_reach && grid_off <= last_limit;
+                lock_rival = rival_above;
                 record_sel = 4'b0001 << REC_BOUND_FIRST;
               end else begin
                 {grid_cnt, grid_off} = next_marker(grid_off);
@@ -398,6 +434,7 @@ module imt_rx_framer_lock (
             lock_here  = hunt_lo_en ? bound_first_here : any_first_here;
             lock_fired = hunt_lo_en ? bound_first_fired : any_first_fired;
             lock_last  = hunt_lo_en ? bound_first_last : any_first_last;
+            lock_rival = hunt_lo_en ? bound_second : any_second;
             record_sel = hunt_lo_en ? 4'b0001 << REC_BOUND_SECOND : 4'b0001 << REC_ANY_SECOND;
           end else begin
             st                   = ST_VERIFY;
@@ -421,6 +458,7 @@ module imt_rx_framer_lock (
         grid_above           = lock_next_above;
         shadow               = 1'b0;
         record_en            = 1'b1;
+        rival                = lock_rival;
         sob_here             = lock_here;
         if (sob_here) begin
           framed = !eob_pend && !(fired && lock_fired);
@@ -437,6 +475,7 @@ module imt_rx_framer_lock (
           eob_lost     = 1'b0;
           eob_miss     = 1'b0;
           eob_epoch    = epoch;
+          eob_rival    = 1'b0;
         end
       end
 
@@ -469,6 +508,8 @@ module imt_rx_framer_lock (
       frm_eob_lost_q      <= 1'b0;
       frm_eob_miss_q      <= 1'b0;
       frm_eob_epoch_q     <= {IMT_EPOCH_W{1'b0}};
+      frm_eob_rival_q     <= 1'b0;
+      frm_rival_q         <= 1'b0;
       frm_last_eob_q      <= 1'b0;
       frm_last_eob_lane_q <= {LANE_W{1'b0}};
       frm_epoch_q         <= {IMT_EPOCH_W{1'b0}};
@@ -493,6 +534,8 @@ module imt_rx_framer_lock (
       frm_eob_lost_q      <= eob_lost;
       frm_eob_miss_q      <= eob_miss;
       frm_eob_epoch_q     <= eob_epoch;
+      frm_eob_rival_q     <= eob_rival;
+      frm_rival_q         <= rival;
       frm_last_eob_q      <= last_eob;
       frm_last_eob_lane_q <= last_eob_lane;
       frm_epoch_q         <= epoch;

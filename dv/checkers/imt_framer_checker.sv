@@ -18,7 +18,11 @@ module imt_framer_checker (
     input logic [3:0] record_sel,
     input logic       qd_drop_s3,
     input logic [1:0] frm_state_q,
-    input logic       rx_lock
+    input logic       rx_lock,
+    input logic       mark_eob,
+    input logic [2:0] mark_epoch,
+    input logic       fb_valid,
+    input logic [2:0] fb_epoch
 );
 
   localparam int LANES = 160;
@@ -109,6 +113,29 @@ module imt_framer_checker (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
     frm_state_q != 2'd3);
 
+  // Feedback comes once per framed block, in framing order, with its epoch.
+  // The rival queue of the quality drop relies on this.
+  logic [2:0] pending_epoch[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_epoch.delete();
+    end else if (!imt_chk_pkg::startup_hold) begin
+      if (fb_valid) begin
+        a_feedback_has_block :
+        assert (pending_epoch.size() > 0)
+        else $error("feedback without a framed block waiting for it");
+        if (pending_epoch.size() > 0) begin
+          a_feedback_epoch :
+          assert (pending_epoch[0] == fb_epoch)
+          else $error("feedback epoch %0d, oldest framed block %0d", fb_epoch, pending_epoch[0]);
+          void'(pending_epoch.pop_front());
+        end
+      end
+      if (mark_eob) pending_epoch.push_back(mark_epoch);
+    end
+  end
+
   c_block_framed :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold) frm_eob);
   c_late_sob :
@@ -140,7 +167,83 @@ bind imt_rx_framer imt_framer_checker u_framer_checker (
     .record_sel       (record_sel),
     .qd_drop_s3       (qd_drop_s3),
     .frm_state_q      (frm_state_q),
-    .rx_lock          (rx_lock)
+    .rx_lock          (rx_lock),
+    .mark_eob         (mark_eob),
+    .mark_epoch       (mark_epoch),
+    .fb_valid         (fb_valid),
+    .fb_epoch         (fb_epoch)
+);
+
+// Framer quality-drop assertions
+
+module imt_framer_quality_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       mark_eob,
+    input logic       mark_rival,
+    input logic       fb_valid_q,
+    input logic       rival_pop,
+    input logic [4:0] rival_write,
+    input logic [4:0] qd_rival_q,
+    input logic [2:0] qd_rival_cnt_q
+);
+
+  localparam int DEPTH = 5;
+
+  // A pushed flag lands in exactly one entry
+  a_rival_write_onehot :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    $onehot0(
+      rival_write
+  ) && ((rival_write != 5'd0) == mark_eob));
+
+  // The queue never overflows or runs dry
+  a_rival_no_overflow :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    (mark_eob && !rival_pop) |-> qd_rival_cnt_q < DEPTH);
+  a_rival_count_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    qd_rival_cnt_q <= DEPTH);
+  a_rival_no_underflow :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    fb_valid_q |-> qd_rival_cnt_q != 3'd0);
+
+  // The head holds the flag of the oldest block still waiting for feedback
+  logic expected_rival[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_rival.delete();
+    end else if (!imt_chk_pkg::startup_hold) begin
+      if (fb_valid_q && expected_rival.size() > 0) begin
+        a_rival_head :
+        assert (qd_rival_q[0] == expected_rival[0])
+        else $error("rival head %b, oldest framed block %b", qd_rival_q[0], expected_rival[0]);
+        void'(expected_rival.pop_front());
+      end
+      if (mark_eob) expected_rival.push_back(mark_rival);
+    end
+  end
+
+  c_rival_counted :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    fb_valid_q && qd_rival_q[0]);
+  c_rival_full :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1 || imt_chk_pkg::startup_hold)
+    qd_rival_cnt_q == DEPTH);
+
+endmodule
+
+bind imt_rx_framer_quality imt_framer_quality_checker u_framer_quality_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mark_eob      (mark_eob),
+    .mark_rival    (mark_rival),
+    .fb_valid_q    (fb_valid_q),
+    .rival_pop     (rival_pop),
+    .rival_write   (rival_write),
+    .qd_rival_q    (qd_rival_q),
+    .qd_rival_cnt_q(qd_rival_cnt_q)
 );
 
 // Framer lock-state assertions

@@ -23,13 +23,15 @@ module imt_rx_framer_lock_props (
     input wire         bound_first_last,
     input wire [ 14:0] bound_first_next,
     input wire [159:0] bound_first_next_above,
+    input wire         bound_second,
     input wire         any_first,
     input wire [  7:0] any_first_off,
     input wire         any_first_here,
     input wire         any_first_fired,
     input wire         any_first_last,
     input wire [ 14:0] any_first_next,
-    input wire [159:0] any_first_next_above
+    input wire [159:0] any_first_next_above,
+    input wire         any_second
 );
 
   localparam [1:0] ST_HUNT = 2'd0;
@@ -58,6 +60,7 @@ module imt_rx_framer_lock_props (
   wire [  7:0] mark_eob_lane;
   wire         mark_lost;
   wire         mark_miss;
+  wire         mark_rival;
   wire [  2:0] mark_epoch;
 
   // Every input free, the search results and the shadow record included
@@ -84,6 +87,7 @@ module imt_rx_framer_lock_props (
       .bound_first_last      (bound_first_last),
       .bound_first_next      (bound_first_next),
       .bound_first_next_above(bound_first_next_above),
+      .bound_second          (bound_second),
       .any_first             (any_first),
       .any_first_off         (any_first_off),
       .any_first_here        (any_first_here),
@@ -91,6 +95,7 @@ module imt_rx_framer_lock_props (
       .any_first_last        (any_first_last),
       .any_first_next        (any_first_next),
       .any_first_next_above  (any_first_next_above),
+      .any_second            (any_second),
       .frm_state_q           (frm_state_q),
       .frm_grid_above_q      (frm_grid_above_q),
       .frm_shadow_q          (frm_shadow_q),
@@ -113,14 +118,17 @@ module imt_rx_framer_lock_props (
       .mark_eob_lane         (mark_eob_lane),
       .mark_lost             (mark_lost),
       .mark_miss             (mark_miss),
+      .mark_rival            (mark_rival),
       .mark_epoch            (mark_epoch)
   );
 
   // Start from reset
   reg started = 1'b0;
+  reg lock_framed_q = 1'b0;
 
   always @(posedge clk) begin
-    started <= 1'b1;
+    started       <= 1'b1;
+    lock_framed_q <= rst_n && u_lock.lock_en && u_lock.framed;
   end
 
   always @* begin
@@ -138,6 +146,11 @@ module imt_rx_framer_lock_props (
         assert (frm_state_q == ST_LOCKED);
         assert (u_lock.frm_grid_cnt_q == 7'd0);
         assert (u_lock.frm_grid_off_q <= SOB_PREV_MAX);
+      end
+
+      // the block framed where the lock completes has no rival
+      if (lock_framed_q) begin
+        assert (!u_lock.frm_eob_rival_q);
       end
 
       // a hunt left pending by a drop waits for that same word

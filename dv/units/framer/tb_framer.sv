@@ -15,6 +15,11 @@ module tb_framer;
   localparam int VERIFY = 1;
   localparam int LOCKED = 2;
 
+  // Feedback models of the output unit
+  localparam int FAIL_NONE = 0;
+  localparam int FAIL_DISTANCE = 1;
+  localparam int FAIL_ALL = 2;
+
   logic         clk = 1'b0;
   logic         rst_n;
   logic         rx_in_valid;
@@ -105,6 +110,7 @@ module tb_framer;
     longint start;
     bit     lost;
     bit     miss;
+    bit     rival;
     int     epoch;
     bit     fb_sent;
     longint end_cycle;
@@ -129,17 +135,16 @@ module tb_framer;
   int             m_qd_count;
   bit             m_write_pend;
   longint         m_true_phase;
-  bit             m_fb_enable;
+  int             m_fail_mode;
+  bit             m_rival;
 
   // Directed quality-drop cases
   bit             m_write_on_drop;
   bit             m_drop_write_due;
-  longint         m_lock_cycle;
-  bit             m_stale_enable;
-  int             m_stale_sent;
-  int             m_stale_at;
   int             relock_last_word = 0;
-  int             m_drop_word = -1;
+  longint         m_drop_starts         [$];
+  int             stale_ignored = 0;
+  int             stale_far = 0;
 
   // Grid blocks left unframed because they start inside the previous framed block
   int             grid_overlap = 0;
@@ -184,8 +189,8 @@ module tb_framer;
     m_epoch = (m_epoch + 1) % 8;
     m_miss = 0;
     m_qd_count = 0;
+    m_rival = 0;
     m_lock_pos = p;
-    m_lock_cycle = t;
     m_grid = p + BLOCK;
     m_grid_decided = 0;
     exp_acq[t+4]++;
@@ -195,6 +200,7 @@ module tb_framer;
       b.start = p;
       b.lost = 0;
       b.miss = 0;
+      b.rival = 0;
       b.epoch = m_epoch;
       b.fb_sent = 0;
       b.end_cycle = -1;
@@ -225,6 +231,7 @@ module tb_framer;
         b.start = m_grid;
         b.lost = 0;
         b.miss = 0;
+        b.rival = 0;
         b.epoch = m_epoch;
         b.fb_sent = 0;
         b.end_cycle = -1;
@@ -273,8 +280,12 @@ module tb_framer;
           end
         end
         default: begin
+          // Any other match while locked is a rival of the next marker check
+          if (p != m_grid && marker_match(p)) m_rival = 1;
           if (p == m_grid) begin
             int bi = block_at(p);
+            if (bi >= 0) m_blocks[bi].rival = m_rival;
+            m_rival = 0;
             if (marker_match(p)) begin
               m_miss = 0;
             end else begin
@@ -301,10 +312,14 @@ module tb_framer;
   endfunction
 
   // Quality feedback between the words of cycles R and R + 1
-  function automatic void model_feedback(longint r, bit fail, int epoch);
+  function automatic void model_feedback(longint r, bit fail, int epoch, longint start);
     longint last_pos;
     longint bound;
     longint cand;
+    if (m_state == LOCKED && epoch != m_epoch && fail) begin
+      stale_ignored++;
+      if ((m_epoch - epoch + 8) % 8 == 4) stale_far++;
+    end
     if (m_state != LOCKED || epoch != m_epoch) return;
     if (!fail) begin
       m_qd_count = 0;
@@ -313,6 +328,7 @@ module tb_framer;
     m_qd_count++;
     if (reg_fail_limit == 0 || m_qd_count < reg_fail_limit) return;
     m_qd_count = 0;
+    m_drop_starts.push_back(start);
     last_pos   = longint'(m_words.size()) * LANES - 1;
     if (m_write_on_drop) m_drop_write_due = 1;
     exp_lost[r+2]++;
@@ -378,14 +394,12 @@ module tb_framer;
     m_write_pend = 0;
     m_grid_decided = 1;
     m_lock_pos = 0;
-    m_fb_enable = 0;
+    m_rival = 0;
+    m_true_phase = -1;
+    m_fail_mode = FAIL_NONE;
     m_write_on_drop = 0;
     m_drop_write_due = 0;
-    m_stale_enable = 0;
-    m_stale_sent = 0;
-    m_stale_at = 0;
-    m_lock_cycle = 0;
-    m_drop_word = -1;
+    m_drop_starts.delete();
     exp_lock_at.delete();
     exp_acq.delete();
     exp_lost.delete();
@@ -500,46 +514,31 @@ module tb_framer;
     return (m_blocks[i].start % BLOCK) == m_true_phase ? 0 : WRONG_PHASE_DIST;
   endfunction
 
-  // Feedback pulses for released blocks, failing when a block without a marker
-  // miss decodes its alignment field more than FAIL_DIST bits off
+  // Feedback pulse of every framed block, once and in framing order, as the
+  // output unit sends it. It fails when the block had no marker miss and is
+  // uncorrectable or decodes its alignment field more than FAIL_DIST bits off.
+  // The framer counts it only when the block had a rival.
   task automatic drive_feedback();
     fb_valid = 1'b0;
     fb_fail  = 1'b0;
     fb_epoch = 3'd0;
-
-    // Fail the current lock in the cycle that accepts the chosen word
-    if (m_drop_word >= 0 && m_words.size() == m_drop_word + 1
-        && m_word_cycle[m_drop_word] == cycle) begin
-      fb_valid = 1'b1;
-      fb_fail  = 1'b1;
-      fb_epoch = 3'(m_epoch);
-      model_feedback(cycle, 1'b1, m_epoch);
-      m_drop_word = -1;
-    end
-    if (!m_fb_enable) return;
     foreach (m_blocks[i]) begin
       longint end_pos = m_blocks[i].start + BLOCK - 1;
       longint end_word = end_pos / LANES;
       if (!m_blocks[i].fb_sent && end_word < m_words.size()
           && m_word_cycle[end_word] + fb_latency == cycle) begin
+        bit bad;
+        case (m_fail_mode)
+          FAIL_DISTANCE: bad = decoded_distance(i) > FAIL_DIST;
+          FAIL_ALL: bad = 1;
+          default: bad = 0;
+        endcase
         m_blocks[i].fb_sent = 1;
         fb_valid = 1'b1;
-        fb_fail = !m_blocks[i].miss && decoded_distance(i) > FAIL_DIST;
+        fb_fail = !m_blocks[i].miss && bad;
         fb_epoch = 3'(m_blocks[i].epoch);
-        model_feedback(cycle, fb_fail, m_blocks[i].epoch);
+        model_feedback(cycle, fb_fail && m_blocks[i].rival, m_blocks[i].epoch, m_blocks[i].start);
       end
-    end
-
-    // Send failing feedback of other epochs, then of the current one last
-    if (m_stale_enable && !fb_valid && m_state == LOCKED && cycle > m_lock_cycle + 16
-        && cycle >= m_stale_at && m_stale_sent < 8) begin
-      int epoch = (m_epoch + (m_stale_sent + 1) % 8) % 8;
-      fb_valid = 1'b1;
-      fb_fail  = 1'b1;
-      fb_epoch = 3'(epoch);
-      model_feedback(cycle, 1'b1, epoch);
-      m_stale_sent++;
-      m_stale_at = cycle + 37;
     end
   endtask
 
@@ -774,7 +773,7 @@ module tb_framer;
     push_block(reg_align, 0, 1);
     repeat (start_row * 128) void'(tx_bits.pop_front());
     m_true_phase = (BLOCK - start_row * 128) % BLOCK;
-    m_fb_enable  = 1;
+    m_fail_mode  = FAIL_DISTANCE;
     repeat (4 * (lock_count + fail_limit + 3) + 4) push_block(reg_align, 0, 1);
     drive(fb_latency + 40);
     if (m_state != LOCKED || m_blocks.size() == 0 || (m_blocks[$].start % BLOCK) != m_true_phase)
@@ -794,12 +793,31 @@ module tb_framer;
     push_block(reg_align, 0, 1);
     repeat (start_row * 128) void'(tx_bits.pop_front());
     m_true_phase = (BLOCK - start_row * 128) % BLOCK;
-    m_fb_enable = 1;
+    m_fail_mode = FAIL_DISTANCE;
     m_write_on_drop = 1;
     repeat (4 * (lock_count + 4) + 4) push_block(reg_align, 0, 1);
     drive(fb_latency + 40);
     write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
   endtask
+
+  // Place a copy of the alignment word at stream position p
+  function automatic void put_copy(longint p);
+    for (int k = 0; k < 64; k++) tx_bits[p+k] = reg_align[k];
+  endfunction
+
+  // Check that the model dropped on the feedback of the blocks given
+  function automatic void expect_drops(string what, longint starts[$]);
+    if (m_drop_starts.size() < starts.size()) begin
+      fail($sformatf("%s: model dropped %0d times, scenario needs %0d", what, m_drop_starts.size(),
+                     starts.size()));
+      return;
+    end
+    foreach (starts[i]) begin
+      if (m_drop_starts[i] != starts[i])
+        fail($sformatf("%s: drop %0d on the block at %0d, scenario needs %0d", what, i,
+                       m_drop_starts[i], starts[i]));
+    end
+  endfunction
 
   // A drop in the word that marks a block start, one word before its marker,
   // with a settings write on the next word. The write restarts the hunt at that
@@ -807,7 +825,7 @@ module tb_framer;
   // grid block starts inside the block still arriving and is not framed.
   task automatic test_drop_at_start(int unlock_count);
     longint start;
-    longint copy;
+    longint fail_end;
     int overlap_before = grid_overlap;
     int miss_before = overlap_miss;
     int lost_before = overlap_lost;
@@ -818,14 +836,19 @@ module tb_framer;
 
     // Block 3 starts at lane 152, so its marker ends in the next word
     start = 120 + 3 * BLOCK;
-    copy  = start - 20;
-    for (int k = 0; k < 64; k++) tx_bits[copy+k] = reg_align[k];
-    m_drop_word = start / LANES;
+    put_copy(start - 20);
+
+    // Release block 1, the first with a rival, in the word that marks that start
+    fail_end = start - BLOCK - 1;
+    put_copy(120 + 5000);
+    fb_latency = int'(start / LANES - fail_end / LANES);
+    m_fail_mode = FAIL_ALL;
     m_write_on_drop = 1;
     drive(40);
+    fb_latency = 316;
 
     // Check that the scenario took place in the model
-    if (m_drop_word >= 0) fail("drop at a marked start: no drop was sent");
+    expect_drops("drop at a marked start", '{120 + BLOCK});
     if (grid_overlap == overlap_before) fail("drop at a marked start: no grid block overlapped");
     if (overlap_miss == miss_before) fail("drop at a marked start: no miss on an unframed block");
     if (unlock_count == 1 && overlap_lost == lost_before)
@@ -834,21 +857,72 @@ module tb_framer;
     write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
   endtask
 
-  // Failing feedback of blocks framed before the current lock
+  // Failing feedback of a block framed four locks before the current one. Each
+  // lock after the first loses its first grid marker and relocks on a copy
+  // further on, and the fifth lock holds while the second block of the first
+  // is released. Its epoch differs from the current one in the top bit only.
   task automatic test_stale_feedback();
+    longint base = 29;
+    int far_before = stale_far;
     int lost_before;
-    write_framer(ALIGN_DEFAULT, 8, 3, 5, 1);
-    start_run("failing feedback of every other epoch, then of the current one");
-    push_random(29);
-    m_true_phase = 29;
-    m_fb_enable = 1;
-    m_stale_enable = 1;
+    write_framer(ALIGN_DEFAULT, 8, 1, 1, 1);
+    start_run("failing feedback of a block framed four locks earlier");
+    push_random(base);
     repeat (12) push_block(reg_align, 0, 0);
+
+    // Give block 1 a rival, spoil the marker of block 2, relock on a chain of copies
+    put_copy(base + 5000);
+    for (int k = 0; k < 64; k += 4) tx_bits[base+2*BLOCK+k] = ~reg_align[k];
+    for (int lock = 1; lock <= 4; lock++) put_copy(base + (lock + 1) * BLOCK + 300 * lock);
+    for (int b = 6; b < 12; b++) put_copy(base + b * BLOCK + 1200);
+    fb_latency = 419;
+    m_fail_mode = FAIL_ALL;
     lost_before = total_lost;
-    drive(40);
-    if (m_stale_sent != 8) fail($sformatf("stale feedback: %0d of 8 pulses sent", m_stale_sent));
-    if (total_lost == lost_before) fail("stale feedback: the current epoch dropped no lock");
+    drive(fb_latency + 40);
+    fb_latency = 316;
+    if (stale_far == far_before) fail("stale feedback: no failing block four locks old");
+    if (total_lost - lost_before < 5) fail("stale feedback: the current lock was not dropped");
     write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
+  endtask
+
+  // Rival rule of the quality drop on a true phase whose blocks all fail, as
+  // they do in noise. Only blocks with another match in their window count.
+  task automatic test_rival(string name, int lock_count, longint base, longint copies[$],
+                            longint drops[$]);
+    write_framer(ALIGN_DEFAULT, 8, lock_count, 5, 1);
+    start_run($sformatf("rival %s", name));
+    push_random(base);
+    repeat (6) push_block(reg_align, 0, 0);
+    foreach (copies[i]) put_copy(copies[i]);
+    m_fail_mode = FAIL_ALL;
+    drive(fb_latency + 40);
+    expect_drops({"rival ", name}, drops);
+    if (m_drop_starts.size() != drops.size())
+      fail($sformatf("rival %s: model dropped %0d times, scenario needs %0d", name,
+                     m_drop_starts.size(), drops.size()));
+    write_framer(ALIGN_DEFAULT, 8, 3, 5, 4);
+  endtask
+
+  task automatic test_rivals();
+    longint below;
+    longint above;
+
+    // No rival, and matches before the lock, below its lane in its own word
+    test_rival("none", 3, 40, {}, {});
+    below = 110 + 2 * BLOCK;
+    below = below - (below + 63) % LANES + 50;
+    test_rival("before the lock", 3, 110, '{110 + BLOCK + 3000, below}, {});
+
+    // Above the lock lane in its own word, for the next block
+    above = 40 + 2 * BLOCK + 70;
+    test_rival("above the lock lane", 3, 40, '{above}, '{40 + 3 * BLOCK});
+
+    // Below and above the grid lane of block 1, whose marker ends in lane 150 or 20
+    test_rival("below the grid lane", 1, 23, '{23 + BLOCK - 100}, '{23 + BLOCK});
+    test_rival("above the grid lane", 1, 53, '{53 + BLOCK + 70}, '{53 + 2 * BLOCK});
+
+    // Anywhere in the block before the marker, and a rival on blocks that pass
+    test_rival("inside the block", 1, 90, '{90 + BLOCK + 8000}, '{90 + 2 * BLOCK});
   endtask
 
   // Reset in mid-block with words still arriving, then a new stream
@@ -923,6 +997,7 @@ module tb_framer;
     end
     fb_latency = 316;
     test_stale_feedback();
+    test_rivals();
     test_drop_at_start(1);
     test_drop_at_start(2);
 
@@ -932,6 +1007,8 @@ module tb_framer;
     $display("grid blocks inside the previous framed block: %0d, their misses %0d, losses %0d",
              grid_overlap, overlap_miss, overlap_lost);
     $display("candidates above a verify miss in the same word: %0d", verify_rehunt);
+    $display("failing feedback of earlier locks ignored: %0d, four locks old %0d", stale_ignored,
+             stale_far);
 
     $display("checked %0d words, %0d block ends, %0d lock acquisitions, %0d losses", checked_words,
              checked_blocks, total_acq, total_lost);

@@ -71,9 +71,10 @@ module tb_out;
       end
       align_err = (dec[0][63:0] != align);
 
-      // A block counts toward the quality drop by the distance of its decoded alignment field
+      // A block without a marker miss fails when uncorrectable or when its decoded
+      // alignment field is more than FAIL_DIST bits off
       align_dist = $countones(dec[0][63:0] ^ align);
-      quality_fail = !marker_miss && (align_dist > int'(fail_dist));
+      quality_fail = !marker_miss && (uncorr || align_dist > int'(fail_dist));
       clean = !uncorr && !align_err && !lock_lost && !low_conf;
       status = {
         seq, corrected[14:0], passes, align_err, low_conf, marker_miss, lock_lost, uncorr, clean
