@@ -44,7 +44,8 @@ The framer is built from one module per part.
      - Hunt, verify and lock states, the tracker of the arriving block and
        the block marks
    * - ``imt_rx_framer_quality``
-     - Feedback count, quality drop, ``rx_lock`` and the lock events
+     - Rival queue, feedback count, quality drop, ``rx_lock`` and the lock
+       events
 
 Every accepted word moves down a plain shift register of 9 stages, valid bit
 included, so the latency is 9 cycles whatever the valid gaps. The delay line
@@ -160,17 +161,60 @@ hunt waits for that word and searches it above the marker offset. That word
 is always the next accepted one, so the wait never counts down. ``make
 formal`` proves this for the lock module with all of its inputs free.
 
+Rival matches
+-------------
+
+While locked, the state machine keeps one rival bit for the window that ends
+at the next marker check. It takes the match bits of each word from the same
+search that the hunt uses, so the rival evaluations see ALIGN and THRESHOLD as
+they are in that word. A word without a marker check adds any of its 160
+match bits. In the word of a marker check, the matches below the marker lane
+close the window and the matches above it open the next one. Both sets are
+masks of the tracked offset's thermometer, so they start from registers and
+cost an OR tree of 160 inputs. A drop that takes the shadow candidate moves
+the tracked offset before the word, so the same masks are also reduced with
+the shadow's thermometer, and the drop, which arrives late, selects between
+the two finished bits.
+
+When the framer locks in a word, the new window holds only the matches above
+the lock lane. After a verify that is the thermometer mask again. After a hunt
+it is the second match of the search that found the lock, which the candidate
+trees already give. A drop that relocks at once clears the window before its
+word, because the candidate's marker was evaluated earlier.
+
+At a marker check of a framed block the closed window is stored with the
+block's end mark, as the marker miss is. The block framed at the lock position
+stores 0, which ``make formal`` proves for the lock module. The marker check
+of a grid block that is not framed discards its window.
+
 Quality feedback
 ----------------
 
 The output unit sends one ``fb_valid`` pulse for every released block, in
 cycle R of its word 0, with the block's epoch on ``fb_epoch``. ``fb_fail`` is
-high when the block had no marker miss and its decoded alignment field
-differs from the alignment word in more than FAIL_DIST bits, both taken from
-the settings that the block sampled. The framer counts the pulses with
-``fb_fail`` high in a row, and any other pulse of the current lock resets the
-count. A pulse whose epoch is not that of the current lock is ignored, since
-its block was framed before the lock.
+high when the block had no marker miss and is uncorrectable (status bit 1) or
+decodes its alignment field more than FAIL_DIST bits off the alignment word,
+both taken from the settings that the block sampled. The framer counts the
+pulses with ``fb_fail`` high whose block had a rival, and any other pulse of
+the current lock resets the count. A pulse whose epoch is not that of the
+current lock is ignored, since its block was framed before the lock.
+
+The rival bit stays in the framer. At each end mark it is pushed into a queue
+of 5 entries, and each registered ``fb_valid`` pops the oldest entry. This
+works because every framed block is released exactly once, in framing order,
+at a constant latency, so the oldest entry always belongs to the released
+block. An entry lives from the end mark (cycle A + 4, where A accepts the
+block's last word) to the cycle after R. Framed blocks are at least 102 cycles
+apart, so 5 entries hold every block for a release latency of up to 480
+cycles after the last bit, well above the 316 cycles used. The queue was
+chosen over carrying the bit with the block through the conditioner,
+iteration control and output unit, because it changes only the framer and one
+line of the output unit, and its one assumption is an invariant that the
+schedule checker already asserts. The framer checker asserts that the queue
+never overflows or runs dry, that its head equals the rival bit of the oldest
+unreleased block, and that every ``fb_valid`` has a framed block waiting with
+the same epoch. Note that the framer unit testbench must therefore send
+exactly one pulse per framed block, in order.
 
 ``fb_valid`` in cycle R is registered and counted in cycle R + 1 against the
 lock and epoch of the state machine. The count reaching FAIL_LIMIT lowers
@@ -188,8 +232,6 @@ does not decide.
 
 * A block is never framed when its start is at or before the last bit of the
   previous framed block, including the case where the two are the same bit.
-* While locked, positions other than the marker are evaluated with the
-  current ALIGN and THRESHOLD values. They only feed the shadow candidate.
 * A quality drop flags the framed block whose first word has been accepted
   and whose last word has not. When the last accepted word ends a block
   exactly, no block is flagged and the hunt starts above that block's start.
@@ -329,10 +371,16 @@ output cycle by cycle. Bound checkers carry the assertions.
        case fails unless a grid block was left unframed, missed its marker
        and, at UNLOCK_COUNT 1, lost the lock. The test fails unless a drop has
        relocked on a candidate that starts in the last accepted word. The
-       feedback model sets ``fb_fail`` from the decoded alignment distance
-       against the default FAIL_DIST of 4, with 0 at the true phase and 6 at
-       a wrong phase of an all-zero block (the least distance that the
-       chapter "Interface specification" reports for the default word)
+       feedback model sends one pulse per framed block and sets ``fb_fail``
+       from the decoded alignment distance against the default FAIL_DIST of
+       4, with 0 at the true phase and 6 at a wrong phase of an all-zero
+       block, or fails every block as a noisy true phase does. The rival
+       cases fail every block of a true phase and place marker copies
+       nowhere, before the lock and below its lane in its word, above the
+       lock lane, below and above the grid lane of a marker word, and inside
+       a block. Each fails unless the drop comes on the block that the rule
+       names, or not at all. A block framed four locks before the current
+       one fails with a rival after a chain of relocks and must be ignored
    * - cond
      - The code -16, gains 0 to 3, erasures on every group and across block
        ends, block means on each table boundary and one below, erased counts
@@ -352,8 +400,11 @@ output cycle by cycle. Bound checkers carry the assertions.
        block, starts at least 102 cycles apart, one-hot late-start and record
        selects, nonzero counts, drops only while locked, thermometer bounds
        equal to their offsets, a start marked one word ahead and a pending
-       hunt both due in the next word. Cover points for a grid block start
-       that is not framed, a miss on its marker and a loss on it
+       hunt both due in the next word, one feedback pulse per framed block
+       in order with its epoch, a one-hot write into the rival queue, no
+       overflow or underflow and the queue head against the checker's own
+       queue. Cover points for a grid block start that is not framed, a miss
+       on its marker and a loss on it, a counted rival and a full queue
    * - cond checker
      - Erased lanes at 0, sign kept, one owner per lane, registered lane
        masks equal to the block marks of their word, block sums in range,

@@ -125,7 +125,9 @@ Release
     ``rel_start`` in cycle Y with the output slot puts word 0 on rx_out in
     cycle Y + 4. imt_out raises ``fb_valid`` in that cycle with the block's
     quality result and epoch, and raises ``ev_blk_out`` with the status in the
-    cycle of word 89.
+    cycle of word 89. The framer pairs each ``fb_valid`` with the rival bit of
+    the oldest framed block not yet released, so releases must stay in
+    framing order.
 
 Schedule relations
 ------------------
