@@ -906,12 +906,13 @@ module tb_framer;
   task automatic test_rivals();
     longint below;
     longint above;
+    longint none[$];
 
     // No rival, and matches before the lock, below its lane in its own word
-    test_rival("none", 3, 40, {}, {});
+    test_rival("none", 3, 40, none, none);
     below = 110 + 2 * BLOCK;
     below = below - (below + 63) % LANES + 50;
-    test_rival("before the lock", 3, 110, '{110 + BLOCK + 3000, below}, {});
+    test_rival("before the lock", 3, 110, '{110 + BLOCK + 3000, below}, none);
 
     // Above the lock lane in its own word, for the next block
     above = 40 + 2 * BLOCK + 70;
@@ -921,7 +922,7 @@ module tb_framer;
     test_rival("below the grid lane", 1, 23, '{23 + BLOCK - 100}, '{23 + BLOCK});
     test_rival("above the grid lane", 1, 53, '{53 + BLOCK + 70}, '{53 + 2 * BLOCK});
 
-    // Anywhere in the block before the marker, and a rival on blocks that pass
+    // Anywhere inside the block before the marker
     test_rival("inside the block", 1, 90, '{90 + BLOCK + 8000}, '{90 + 2 * BLOCK});
   endtask
 
