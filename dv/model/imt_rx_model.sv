@@ -52,6 +52,7 @@ class imt_rx_block;
   int              epoch;
   bit              marker_checked;
   bit              marker_miss;
+  bit              rival;
   bit              lock_lost;
   bit              sampled;
   imt_rx_settings  settings;
@@ -101,6 +102,7 @@ class imt_rx_model;
   int                  last_end;
   int                  epoch;
   int                  fail_count;
+  bit                  rival_seen;
   int                  drop_words;
   imt_framer_settings  locked;
 
@@ -142,6 +144,7 @@ class imt_rx_model;
     last_end = -1;
     epoch++;
     fail_count = 0;
+    rival_seen = 0;
     seq = 0;
     last_mean = 15;
     filling.delete();
@@ -211,18 +214,29 @@ class imt_rx_model;
         $display("model: release %0d start %0d epoch %0d/%0d state %0d distance %0d fail_dist %0d miss %0d", b.seq, b.start,
                  b.epoch, epoch, state, b.align_distance, b.settings.fail_dist, b.marker_miss);
       if (state == LOCKED && b.epoch == epoch) begin
-        if (!b.marker_miss && b.align_distance > b.settings.fail_dist) begin
-          fail_count++;
-          imt_cover::hit("quality_count");
-        end else begin
-          fail_count = 0;
-          if (!b.marker_miss && b.align_distance > 0) imt_cover::hit("quality_within_dist");
-        end
+        count_quality(b);
         if (locked.fail_limit != 0 && fail_count >= locked.fail_limit) quality_drop(b.release_cycle);
       end
     end
 
     foreach (filling[i]) if (!filling[i].sampled && filling[i].sample_cycle == cycle) sample(filling[i]);
+  endfunction
+
+  // Quality count of one released block of the current lock
+  function void count_quality(imt_rx_block b);
+    bit far;
+    far = b.align_distance > b.settings.fail_dist;
+    if (!b.marker_miss && b.rival && (b.uncorrectable || far)) begin
+      fail_count++;
+      imt_cover::hit("quality_count");
+      if (!far) imt_cover::hit("quality_count_uncorrectable");
+      if (!b.uncorrectable) imt_cover::hit("quality_count_far");
+      return;
+    end
+    fail_count = 0;
+    if (b.marker_miss) return;
+    if (b.rival && b.align_distance > 0) imt_cover::hit("quality_within_dist");
+    if (!b.rival && b.uncorrectable) imt_cover::hit("quality_uncorrectable_no_rival");
   endfunction
 
   function void sample(imt_rx_block b);
@@ -282,6 +296,7 @@ class imt_rx_model;
     epoch++;
     fail_count = 0;
     miss_count = 0;
+    rival_seen = 0;
     locked.load(regs);
     marker_pos = p + 16384;
     next_start = p + 16384;
@@ -395,9 +410,14 @@ class imt_rx_model;
           end
         end
         default: begin
-          if (p < marker_pos) p = marker_pos;
-          else begin
+          if (p >= marker_pos) begin
             check_marker(p, cycle);
+            p++;
+          end else if (rival_seen) begin
+            // Skip to the marker once a rival is known, since further matches change nothing
+            p = marker_pos;
+          end else begin
+            if (marker_match(p, regs.align, regs.threshold)) rival_seen = 1;
             p++;
           end
         end
@@ -414,7 +434,7 @@ class imt_rx_model;
     end
   endfunction
 
-  // Marker check of a framed block while locked
+  // Marker check of a grid block while locked
   function void check_marker(int p, int cycle);
     imt_rx_block b;
     bit hit;
@@ -425,7 +445,10 @@ class imt_rx_model;
     if (b != null) begin
       b.marker_checked = 1;
       b.marker_miss = !hit;
+      b.rival = rival_seen;
+      if (rival_seen) imt_cover::hit("quality_rival");
     end
+    rival_seen = 0;
     if (hit) begin
       miss_count = 0;
       return;
