@@ -79,6 +79,7 @@ class imt_block_spec;
   bit [63:0]    align;
   real          sigma;
   int           scale = 4;
+  int           scale_max;
   int           marker_flips;
   bit           zero_llr;
   bit           erase_all;
@@ -96,6 +97,11 @@ class imt_block_spec;
   // Copy the alignment word into row r, columns c..c+63 of the payload
   function void add_false_marker(int row, int column);
     for (int k = 0; k < 64; k++) payload[120 * row + column + k - 64] = align[k];
+  endfunction
+
+  // Input magnitude of one position, drawn from scale to scale_max when scale_max is above scale
+  function int magnitude();
+    return (scale_max > scale) ? $urandom_range(scale, scale_max) : scale;
   endfunction
 endclass
 
@@ -130,7 +136,7 @@ class imt_stream;
     info[14399:64] = spec.payload;
     imt_code::encode_block(info, rows);
     for (int k = 0; k < 16384; k++) begin
-      codes[k] = imt_channel::llr(rows[k / 128][k % 128], spec.sigma, spec.scale);
+      codes[k] = imt_channel::llr(rows[k / 128][k % 128], spec.sigma, spec.magnitude());
       flags[k] = spec.erase_all;
       if (spec.zero_llr) codes[k] = 0;
     end

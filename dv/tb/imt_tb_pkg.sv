@@ -15,5 +15,6 @@ package imt_tb_pkg;
   `include "imt_random.sv"
   `include "imt_erase_count.sv"
   `include "imt_erase_test.sv"
+  `include "imt_drop_test.sv"
   `include "imt_test.sv"
 endpackage

@@ -45,10 +45,14 @@ class imt_test;
       "top_review":  review();
       "top_review2": review2();
       "top_zero_rows": zero_rows();
+      "top_zero_vary": zero_rows();
       "top_zero_mag4": zero_mag4();
       "top_fail_dist": fail_dist_run();
       "top_fail_off":  fail_off_run();
       "top_relock":    relock_run();
+      "top_copy_acquire": drop_test_run();
+      "top_copy_relock":  drop_test_run();
+      "top_noisy_hold":   drop_test_run();
       "top_resets":  resets();
       "top_regs":    regs_test();
       "top_long":    long_run();
@@ -253,13 +257,25 @@ class imt_test;
              longint'(env.ber_blocks) * 14336);
   endtask
 
-  // Noisy blocks on the true phase, started at a random lane
-  task noisy_stream(int blocks, real ebn0);
+  // Noisy blocks on the true phase, started at a random lane. A copy of the alignment word in every block gives each
+  // block a rival, which the quality drop needs.
+  task noisy_stream(int blocks, real ebn0, bit copy = 0);
     imt_stream st;
+    int row;
+    int column;
     st = new();
     st.add_noise($urandom_range(0, 159));
-    add_blocks(st, blocks, imt_channel::sigma_of(ebn0));
-    progress($sformatf("%0d blocks at Eb/N0 %0.2f dB", blocks, ebn0));
+    row = $urandom_range(1, 119);
+    column = $urandom_range(0, 56);
+    for (int i = 0; i < blocks; i++) begin
+      imt_block_spec s;
+      s = spec(imt_channel::sigma_of(ebn0));
+      if (copy) s.add_false_marker(row, column);
+      void'(st.add_block(s));
+    end
+    if (copy) progress($sformatf("%0d blocks at Eb/N0 %0.2f dB, alignment word copied to row %0d column %0d", blocks, ebn0,
+                                 row, column));
+    else progress($sformatf("%0d blocks at Eb/N0 %0.2f dB", blocks, ebn0));
     play(st);
     drain();
   endtask
@@ -276,13 +292,13 @@ class imt_test;
     int drops;
     progress("FAIL_DIST 0, FAIL_LIMIT 1");
     restart_receiver(framer_value(8, 3, 5, 1, 0));
-    noisy_stream(24, 3.75);
+    noisy_stream(24, 3.75, 1);
     drops = imt_cover::count("quality_drop");
     require("quality_drop");
 
     progress("FAIL_DIST 2, FAIL_LIMIT 2");
     restart_receiver(framer_value(8, 3, 5, 2, 2));
-    noisy_stream(24, 3.5);
+    noisy_stream(24, 3.5, 1);
     $display("fail_dist: %0d drops at FAIL_DIST 0, %0d at FAIL_DIST 2", drops, imt_cover::count("quality_drop") - drops);
     require("quality_drop", drops + 1);
 
@@ -290,30 +306,41 @@ class imt_test;
     progress("FAIL_DIST 2 with alignment fields 1 and 2 bits off");
     restart_receiver(framer_value(8, 3, 5, 2, 2));
     drops = imt_cover::count("quality_drop");
-    near_field_stream(8);
+    near_field_stream(8, 1);
     if (imt_cover::count("quality_drop") != drops)
       env.fail($sformatf("%0d drops on fields within FAIL_DIST", imt_cover::count("quality_drop") - drops));
     require("quality_within_dist");
+
+    // Fields 3 bits off on correctable blocks are counted by their distance alone
+    progress("FAIL_DIST 2 with alignment fields 3 bits off");
+    restart_receiver(framer_value(8, 3, 5, 2, 2));
+    drops = imt_cover::count("quality_drop");
+    near_field_stream(4, 3);
+    if (imt_cover::count("quality_drop") == drops) env.fail("no drop on fields 3 bits off at FAIL_DIST 2");
+    require("quality_count_far");
     require_latency();
     env.check_counters();
   endtask
 
-  // Clean blocks after a locking run, each with its alignment field 1 or 2 bits off the word
-  task near_field_stream(int blocks);
+  // Clean blocks after a locking run, each with its alignment field 1 or 2 bits off the word, or exactly
+  // least_off bits off when that is above 1. A copy of the word at one place in every block gives each block a rival.
+  task near_field_stream(int blocks, int least_off);
     imt_stream st;
     imt_block_spec s;
-    int first;
+    int row;
+    int column;
+    int off;
     st = new();
     st.add_noise($urandom_range(0, 159));
-    add_blocks(st, 4);
-    for (int i = 0; i < blocks; i++) begin
+    row = $urandom_range(1, 119);
+    column = $urandom_range(0, 56);
+    for (int i = 0; i < blocks + 6; i++) begin
       s = spec();
-      first = $urandom_range(0, 63);
-      s.align[first] = !s.align[first];
-      if (i % 2 == 1) s.align[(first+1+$urandom_range(0, 62))%64] ^= 1'b1;
+      s.add_false_marker(row, column);
+      off = (i < 4 || i >= blocks + 4) ? 0 : (least_off > 1) ? least_off : 1 + i % 2;
+      while ($countones(s.align ^ env.regs.align) < off) s.align[$urandom_range(0, 63)] ^= 1'b1;
       void'(st.add_block(s));
     end
-    add_blocks(st, 2);
     play(st);
     drain();
   endtask
@@ -327,7 +354,7 @@ class imt_test;
     restart_receiver(framer_value(8, 3, 5, 0, 0));
     rises = env.lock_rises;
     falls = env.lock_falls;
-    noisy_stream(24, 3.5);
+    noisy_stream(24, 3.5, 1);
     require("quality_count");
     expect_steady_lock(rises, falls);
 
@@ -356,12 +383,13 @@ class imt_test;
   endtask
 
   // Quality drop with LOCK_COUNT 1 on an all-zero payload locked at its row 127 copy, whose next marker is row 0 of
-  // the following block. The drop falls after the word that lies offset words past the start of wrong-phase block 4,
-  // which is accepted lead cycles before R and followed by hold idle cycles.
+  // the following block. The block framed at the lock has no rival, so the second block is the first one counted.
+  // The drop falls after the word that lies offset words past the start of wrong-phase block 5, which is accepted
+  // lead cycles before R and followed by hold idle cycles.
   task relock_case(int prefix, int offset, int lead, int hold);
     imt_stream st;
-    int first_end_word;
-    int fourth_start;
+    int counted_end_word;
+    int fifth_start;
     int drop_word;
     int arriving_start;
     int candidate;
@@ -374,7 +402,7 @@ class imt_test;
     restart_receiver(framer_value(8, 1, 5, 1));
     st = new();
     st.add_noise(prefix);
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < 10; i++) begin
       imt_block_spec s;
       s = spec();
       s.payload = 0;
@@ -383,24 +411,24 @@ class imt_test;
     end
     st.slip(prefix, -128 * 127);
 
-    // Place the drop with one gap after the first block's last word
-    first_end_word = (prefix + 16383) / 160;
-    fourth_start = prefix + 4 * 16384;
-    drop_word = fourth_start / 160 + offset;
-    arriving_start = (offset >= 0) ? fourth_start : fourth_start - 16384;
+    // Place the drop with one gap after the last word of the first counted block
+    counted_end_word = (prefix + 2 * 16384 - 1) / 160;
+    fifth_start = prefix + 5 * 16384;
+    drop_word = fifth_start / 160 + offset;
+    arriving_start = (offset >= 0) ? fifth_start : fifth_start - 16384;
     candidate = arriving_start + 128;
     new_start = candidate + 16384;
     in_history = (candidate + 63) / 160 <= drop_word;
-    gap = first_end_word + IMT_L_REL - lead - drop_word;
+    gap = counted_end_word + IMT_L_REL - lead - drop_word;
     if (gap < 0 || hold < lead) begin
       env.fail($sformatf("relock case prefix %0d offset %0d: the drop cannot be placed", prefix, offset));
       return;
     end
-    st.gap_before[first_end_word + 20] = gap;
+    st.gap_before[counted_end_word + 20] = gap;
     if (hold > 0) st.gap_before[drop_word + 1] = hold;
     st.pack();
-    progress($sformatf("relock: prefix %0d, drop after word %0d (%0d before R, %0d idle), block 4 at lane %0d of word %0d, candidate %0s, next block at lane %0d of word %0d",
-                       prefix, drop_word, lead, hold, fourth_start % 160, fourth_start / 160,
+    progress($sformatf("relock: prefix %0d, drop after word %0d (%0d before R, %0d idle), block 5 at lane %0d of word %0d, candidate %0s, next block at lane %0d of word %0d",
+                       prefix, drop_word, lead, hold, fifth_start % 160, fifth_start / 160,
                        in_history ? "evaluated" : "not yet evaluated", new_start % 160, new_start / 160));
     drops = imt_cover::count("quality_drop");
     history = imt_cover::count("quality_drop_candidate_in_history");
@@ -423,20 +451,20 @@ class imt_test;
 
   task relock_run();
     int prefixes [$];
-    // Block 3 ends at lanes 159, 0, 15, 30, 31, 60, 120 and 140 of the word after the drop
-    prefixes = '{64, 65, 80, 95, 96, 125, 25, 45};
+    // Block 4 ends at lanes 159, 0, 15, 30, 31, 60, 120 and 140 of the word after the drop
+    prefixes = '{0, 1, 16, 31, 32, 61, 121, 141};
     foreach (prefixes[i]) relock_case(prefixes[i], -1, 0, 0);
-    relock_case(65, -1, 2, 2);
-    relock_case(95, -1, 0, 3);
-    relock_case(64, -1, 1, 4);
+    relock_case(1, -1, 2, 2);
+    relock_case(31, -1, 0, 3);
+    relock_case(0, -1, 1, 4);
 
-    // Block 4 starts at lanes 96, 97, 120, 159 and 50 of the last word before the drop, or one or two words earlier
-    prefixes = '{0, 1, 24, 63, 114};
+    // Block 5 starts at lanes 96, 97, 120, 159 and 50 of the last word before the drop, or one or two words earlier
+    prefixes = '{96, 97, 120, 159, 50};
     foreach (prefixes[i]) relock_case(prefixes[i], 0, 0, 0);
     for (int i = 1; i < 5; i++) relock_case(prefixes[i], 1, 0, 0);
-    relock_case(24, 2, 0, 0);
-    relock_case(63, 2, 0, 0);
-    relock_case(1, 1, 2, 2);
+    relock_case(120, 2, 0, 0);
+    relock_case(159, 2, 0, 0);
+    relock_case(97, 1, 2, 2);
     require("quality_drop_candidate_in_history", 11);
     require("lock_inside_previous_block", 11);
     require_latency();
@@ -935,20 +963,23 @@ class imt_test;
   endtask
 
   // Play all-zero payload blocks from a starting row until two clean blocks arrive on the true phase
-  task zero_payload_from(int row, int scale = 4);
+  task zero_payload_from(int row, int scale = 4, int scale_max = 0);
     imt_stream st;
     imt_block_spec s;
     int true_phase;
     int on_phase;
     int drops;
+    int falls;
     int first_cycle;
     env.reset_pulse(1, 3);
     env.wait_cycles(4);
+    falls = env.lock_falls;
     st = new();
-    for (int i = 0; i < 44; i++) begin
+    for (int i = 0; i < 48; i++) begin
       s = spec();
       s.payload = 0;
       s.scale = scale;
+      s.scale_max = scale_max;
       void'(st.add_block(s));
     end
     st.slip(0, -128 * row);
@@ -956,7 +987,8 @@ class imt_test;
     drops = imt_cover::count("quality_drop");
     first_cycle = env.cycle;
     env.released.delete();
-    progress($sformatf("zero payload from row %0d, input magnitude %0d", row, scale));
+    if (scale_max > scale) progress($sformatf("zero payload from row %0d, input magnitudes %0d to %0d", row, scale, scale_max));
+    else progress($sformatf("zero payload from row %0d, input magnitude %0d", row, scale));
     play(st);
 
     // Count clean zero-payload blocks on the true phase in a row
@@ -973,10 +1005,12 @@ class imt_test;
       end
     end
     drops = imt_cover::count("quality_drop") - drops;
-    $display("row %0d: %0d quality drops, clean on the true phase after %0d cycles", row, drops,
-             env.cycle - first_cycle);
-    if (on_phase < 2) env.fail($sformatf("row %0d: no two clean blocks on the true phase in 44 blocks", row));
+    falls = env.lock_falls - falls;
+    $display("row %0d: %0d quality drops, %0d falls of rx_lock, %0d clean blocks on the true phase after %0d cycles",
+             row, drops, falls, on_phase, env.cycle - first_cycle);
+    if (on_phase < 2) env.fail($sformatf("row %0d: no two clean blocks on the true phase in 48 blocks", row));
     if (drops > 3) env.fail($sformatf("row %0d: %0d quality drops, at most 3 expected", row, drops));
+    if (!model_only && falls > 3) env.fail($sformatf("row %0d: rx_lock fell %0d times, at most 3 expected", row, falls));
     if (env.rx.state != imt_rx_model::LOCKED || env.rx.next_start % 16384 != true_phase)
       env.fail($sformatf("row %0d: the model is not locked on the true phase", row));
     if (!model_only && !vif.rx_lock) env.fail($sformatf("row %0d: rx_lock low at the end", row));
@@ -992,14 +1026,17 @@ class imt_test;
     int first;
     int last;
     int scale;
+    int scale_max;
     if (!$value$plusargs("rows=%s", range) || $sscanf(range, "%d:%d", first, last) != 2) begin
-      env.fail("top_zero_rows needs +rows=FIRST:LAST");
+      env.fail($sformatf("%0s needs +rows=FIRST:LAST", name));
       return;
     end
-    if (!$value$plusargs("zero_scale=%d", scale)) scale = 15;
+    if (!$value$plusargs("zero_scale=%d", scale)) scale = (name == "top_zero_vary") ? 1 : 15;
+    if (!$value$plusargs("zero_scale_max=%d", scale_max)) scale_max = (name == "top_zero_vary") ? 15 : 0;
     progress($sformatf("start rows %0d to %0d", first, last));
-    for (int row = first; row <= last; row++) zero_payload_from(row, scale);
+    for (int row = first; row <= last; row++) zero_payload_from(row, scale, scale_max);
     if (last > 0) require("quality_drop");
+    if (last > 0 && scale_max > scale) require("quality_count_uncorrectable");
   endtask
 
   // All-zero payload at the testbench's clean input magnitude of 4, every ninth start row
@@ -1351,6 +1388,16 @@ class imt_test;
     imt_erase_test erase_test;
     erase_test = new(this);
     erase_test.tables();
+  endtask
+
+  task drop_test_run();
+    imt_drop_test drop_test;
+    drop_test = new(this);
+    case (name)
+      "top_copy_acquire": drop_test.copy_acquire();
+      "top_copy_relock":  drop_test.copy_relock();
+      default:            drop_test.noisy_hold();
+    endcase
   endtask
 
   task random_run();

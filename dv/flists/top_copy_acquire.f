@@ -1,0 +1,1 @@
+-f dv/flists/top.f
