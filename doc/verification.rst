@@ -377,29 +377,64 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        per test (rows 0 to 15 in top_zero_rows0, 16 to 31 in top_zero_rows1
        and so on) so that the shares run in parallel. Each start runs until
        two clean zero-payload blocks arrive on the true phase, with at most
-       three quality drops, and must end with the framer locked on the true
-       phase.
+       three quality drops and three falls of rx_lock, and must end with the
+       framer locked on the true phase.
    * - top_zero_mag4
      - The same from every ninth start row at the testbench's clean input
        magnitude of 4, where the decoded field of a wrong phase is only 6
        bits off
+   * - top_zero_vary0 to top_zero_vary7
+     - The same from every start row, 16 rows per test, with every sign right
+       and each input magnitude drawn from 1 to 15 on its own. A wrong phase
+       then decodes uncorrectable with its field 0 to 8 bits off, so the drop
+       rests on the rival and the uncorrectable block.
+   * - top_copy_acquire
+     - Ten cases at the reset settings, each from a receive reset. Every
+       block carries a random payload with a copy of the alignment word at
+       block bit 128r + c (row r from 1 to 119, column c from 0 to 56, drawn
+       once per case), magnitudes are drawn from 4 to 15 per position, and
+       the stream starts inside a block before the copy, so the framer locks
+       on the copies first. Each case must frame some blocks on the copies'
+       phase, drop exactly once (one fall of rx_lock) and then stay on the
+       true phase, where every later block must be clean and carry its sent
+       payload (at least 5 of them). The model must end locked on the true
+       phase and rx_lock high.
+   * - top_copy_relock
+     - Six cases of the same blocks, locked first on the true phase. Five
+       consecutive markers then carry 20 sign errors each, so the lock is
+       lost, and the hunt meets the copy in the lock-lost block first. Every
+       block before the spoiled markers must be clean with its sent payload,
+       the lock must be lost by misses exactly once, and the case must then
+       pass the checks of top_copy_acquire, with two falls of rx_lock.
+   * - top_noisy_hold
+     - Three clean blocks, then 20 blocks of a random payload at 3.5 dB at
+       the reset settings. Every framed block must come out in order, a run
+       of at least 8 uncorrectable blocks must occur, and the lock must hold
+       (one rise of rx_lock and no fall, no lock-lost block, LOCK_LOSS and
+       the lock-lost interrupt bit 0), because no block has a rival.
    * - top_fail_dist
      - Noisy blocks at 3.75 dB with FAIL_DIST 0 and FAIL_LIMIT 1, then at
        3.5 dB with FAIL_DIST 2 and FAIL_LIMIT 2. The model predicts the drops
        and the hunts that follow. Then clean blocks at FAIL_DIST 2 whose
        alignment fields are sent 1 or 2 bits off the word, which must cause
        no drop and must hit the within-FAIL_DIST point whatever the noise
-       draw of the simulator.
+       draw of the simulator, and clean blocks whose fields are sent 3 bits
+       off, which must cause a drop. Every block of these streams carries a
+       copy of the alignment word at one place, so that every block has a
+       rival.
    * - top_fail_off
-     - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB, and
+     - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB that carry a
+       copy of the alignment word, and
        FAIL_LIMIT 0 on an all-zero payload locked at a wrong phase. rx_lock
        rises once and never falls, no block is flagged lock-lost, and
        LOCK_LOSS and the lock-lost interrupt bit stay 0.
    * - top_relock
      - LOCK_COUNT 1 and FAIL_LIMIT 1 on an all-zero payload locked at its
-       row 127 copy, 23 cases. The input is held so that the drop falls in
-       the words around the end of wrong-phase block 3 or the start of block
-       4 at 13 lane positions, with and without idle cycles at the drop. The
+       row 127 copy, 23 cases. The block framed at the lock has no rival, so
+       the second block is the first one counted. The input is held so that
+       the drop falls in the words around the end of wrong-phase block 4 or
+       the start of block 5 at 13 lane positions, with and without idle
+       cycles at the drop. The
        model decides what is framed and flagged, and it must frame the block
        at the next marker one block on.
    * - top_resets
@@ -610,10 +645,22 @@ parentheses, or not at all where no number is given.
      - top_review, top_relock
    * - quality_drop
      - top_zero_rows0 to top_zero_rows7, top_zero_mag4, top_fail_dist
+   * - quality_drop (10)
+     - top_copy_acquire
+   * - quality_drop (6), lock_lost_by_misses (6)
+     - top_copy_relock
+   * - quality_drop, quality_count_uncorrectable
+     - top_zero_vary0 to top_zero_vary7
+   * - quality_rival (40), quality_count_uncorrectable
+     - top_copy_acquire
+   * - quality_rival (24), quality_count_uncorrectable
+     - top_copy_relock
    * - quality_count
      - top_fail_off
-   * - quality_within_dist
+   * - quality_within_dist, quality_count_far
      - top_fail_dist
+   * - quality_uncorrectable_no_rival (8)
+     - top_noisy_hold
    * - quality_drop_candidate_in_history
      - top_relock
    * - tie_least_reliable, llr_most_negative
@@ -654,6 +701,14 @@ parentheses, or not at all where no number is given.
      - top_random_long
    * - reset_domain.presetn, reset_domain.rx_rst_n, reset_domain.tx_rst_n
      - top_random_long
+
+The quality points are counted by the model. quality_rival is a framed
+block whose rival evaluations matched before its marker check.
+quality_count_uncorrectable is a block that the drop counted although its
+alignment field was within FAIL_DIST, and quality_count_far one that it
+counted although it was correctable. quality_uncorrectable_no_rival is an
+uncorrectable block with a matching marker that reset the count because it
+had no rival.
 
 The points passes_3 to passes_6, frame_offset classes, clean_payload_sent
 and rx_reset_cuts_burst are counted and printed for every run. The random
