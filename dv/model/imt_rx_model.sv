@@ -224,12 +224,12 @@ class imt_rx_model;
 
   // Quality count of one released block of the current lock
   function void count_quality(imt_rx_block b);
-    bit far;
-    far = b.align_distance > b.settings.fail_dist;
-    if (!b.marker_miss && b.rival && (b.uncorrectable || far)) begin
+    bit distant;
+    distant = b.align_distance > b.settings.fail_dist;
+    if (!b.marker_miss && b.rival && (b.uncorrectable || distant)) begin
       fail_count++;
       imt_cover::hit("quality_count");
-      if (!far) imt_cover::hit("quality_count_uncorrectable");
+      if (!distant) imt_cover::hit("quality_count_uncorrectable");
       if (!b.uncorrectable) imt_cover::hit("quality_count_far");
       return;
     end

@@ -338,7 +338,11 @@ class imt_test;
       s = spec();
       s.add_false_marker(row, column);
       off = (i < 4 || i >= blocks + 4) ? 0 : (least_off > 1) ? least_off : 1 + i % 2;
-      while ($countones(s.align ^ env.regs.align) < off) s.align[$urandom_range(0, 63)] ^= 1'b1;
+      while ($countones(s.align ^ env.regs.align) < off) begin
+        int position;
+        position = $urandom_range(0, 63);
+        s.align[position] = !s.align[position];
+      end
       void'(st.add_block(s));
     end
     play(st);
