@@ -23,9 +23,10 @@ code tables, conditioning and whole-block decoding are in
      - Predicts
    * - imt_rx_model
      - Framer states and detection order, the split and overlap rules, the
-       quality drop, settings sampled at S, conditioning, block mean and
-       mean-table entry, decoding with early termination, status, payload,
-       release cycle A + L_REL and the ``rx_lock`` timeline
+       rival evaluations and the quality drop, settings sampled at S,
+       conditioning, block mean and mean-table entry, decoding with early
+       termination, status, payload, release cycle A + L_REL and the
+       ``rx_lock`` timeline
    * - imt_tx_model
      - Step keeping, slot numbering, ``tx_in_eob``, underruns and sync
        errors, block assembly with the alignment word, and every coded bit
@@ -764,11 +765,60 @@ Verilator). A Verilator build with the flags of ``make coverage`` then ran
 ``top_random_long`` seed 1 to its end without an error, on the same stream up
 to that block.
 
-The tests added for the quality drop by the decoded alignment field
-(``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
-``top_zero_rows7`` and ``top_zero_mag4``) failed or could not reach their
-checks on the earlier rule, which counted uncorrectable blocks. On the
-release candidate ``top_fail_dist`` sees 4 drops at FAIL_DIST 0 and 3 at
-FAIL_DIST 2, ``top_relock`` passes all 23 placements, and the all-zero tests
-reach the true phase from every start row: row 0 needs no drop, rows 1 to
-120 need three, rows 121 to 124 two and rows 125 to 127 one.
+The quality drop has had two rules before the present one. The first
+counted uncorrectable blocks and dropped lock on a noisy true phase. The
+second counted only blocks whose decoded alignment field was more than
+FAIL_DIST off, and it kept a wrong phase whose field stays close, as with
+an all-zero payload at magnitudes drawn per position or a copy of the
+alignment word in every block. The rival rule replaced it. The tests below
+were run through the simulator script on the seeds of ``dv/tests.list``,
+first on the RTL before the framer change and then on the RTL with it. The
+wall times include the compile and were taken with two simulations at a
+time on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - RTL before the change
+     - RTL with the change
+     - Wall time
+   * - top_zero_vary0 to top_zero_vary7
+     - top_zero_vary0 and top_zero_vary7 fail: rx_lock stays high where the
+       model drops, on every start row but row 0 (the other six were not run)
+     - Pass. Row 0 needs no drop, rows 1 to 120 three, 121 to 124 two and
+       125 to 127 one.
+     - 146 to 354 s each
+   * - top_copy_acquire
+     - Fails in all 10 cases, the copies' phase is never left
+     - Pass, 9 blocks on the copies' phase, one drop, 11 clean blocks on the
+       true phase in every case
+     - 124 s
+   * - top_copy_relock
+     - Fails in all 6 cases, the copies' phase is never left after the loss
+     - Pass, one loss by misses, one drop, 10 clean blocks on the true phase
+       in every case
+     - 82 s
+   * - top_noisy_hold
+     - Pass
+     - Pass, 20 of 21 blocks uncorrectable, no loss of lock
+     - 41 s
+   * - top_fail_dist
+     - Fails, rx_lock differs from the model
+     - Pass, 3 drops at FAIL_DIST 0 and 3 at FAIL_DIST 2
+     - 50 s
+   * - top_fail_off
+     - Pass
+     - Pass
+     - 45 s
+   * - top_relock
+     - Fails, the drop comes one block early
+     - Pass, all 23 placements
+     - 96 s
+
+On the RTL with the change, ``top_zero_rows0`` to ``top_zero_rows7`` (55 to
+82 s each), ``top_zero_mag4``, ``top_review2``, ``top_corners``,
+``top_smoke`` on both seeds and ``top_random`` seed 1 pass as well, and the
+one-magnitude runs need the same drops per start row as the runs with drawn
+magnitudes. The rest of ``make test``, ``make long`` and ``make coverage``
+were not run on it.
