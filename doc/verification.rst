@@ -23,9 +23,10 @@ code tables, conditioning and whole-block decoding are in
      - Predicts
    * - imt_rx_model
      - Framer states and detection order, the split and overlap rules, the
-       quality drop, settings sampled at S, conditioning, block mean and
-       mean-table entry, decoding with early termination, status, payload,
-       release cycle A + L_REL and the ``rx_lock`` timeline
+       rival evaluations and the quality drop, settings sampled at S,
+       conditioning, block mean and mean-table entry, decoding with early
+       termination, status, payload, release cycle A + L_REL and the
+       ``rx_lock`` timeline
    * - imt_tx_model
      - Step keeping, slot numbering, ``tx_in_eob``, underruns and sync
        errors, block assembly with the alignment word, and every coded bit
@@ -377,29 +378,64 @@ prints its progress, a summary line and ends with ``TEST PASSED`` or
        per test (rows 0 to 15 in top_zero_rows0, 16 to 31 in top_zero_rows1
        and so on) so that the shares run in parallel. Each start runs until
        two clean zero-payload blocks arrive on the true phase, with at most
-       three quality drops, and must end with the framer locked on the true
-       phase.
+       three quality drops and three falls of rx_lock, and must end with the
+       framer locked on the true phase.
    * - top_zero_mag4
      - The same from every ninth start row at the testbench's clean input
        magnitude of 4, where the decoded field of a wrong phase is only 6
        bits off
+   * - top_zero_vary0 to top_zero_vary7
+     - The same from every start row, 16 rows per test, with every sign right
+       and each input magnitude drawn from 1 to 15 on its own. A wrong phase
+       then decodes uncorrectable with its field 0 to 8 bits off, so the drop
+       rests on the rival and the uncorrectable block.
+   * - top_copy_acquire
+     - Ten cases at the reset settings, each from a receive reset. Every
+       block carries a random payload with a copy of the alignment word at
+       block bit 128r + c (row r from 1 to 119, column c from 0 to 56, drawn
+       once per case), magnitudes are drawn from 4 to 15 per position, and
+       the stream starts inside a block before the copy, so the framer locks
+       on the copies first. Each case must frame some blocks on the copies'
+       phase, drop exactly once (one fall of rx_lock) and then stay on the
+       true phase, where every later block must be clean and carry its sent
+       payload (at least 5 of them). The model must end locked on the true
+       phase and rx_lock high.
+   * - top_copy_relock
+     - Six cases of the same blocks, locked first on the true phase. Five
+       consecutive markers then carry 20 sign errors each, so the lock is
+       lost, and the hunt meets the copy in the lock-lost block first. Every
+       block before the spoiled markers must be clean with its sent payload,
+       the lock must be lost by misses exactly once, and the case must then
+       pass the checks of top_copy_acquire, with two falls of rx_lock.
+   * - top_noisy_hold
+     - Three clean blocks, then 20 blocks of a random payload at 3.5 dB at
+       the reset settings. Every framed block must come out in order, a run
+       of at least 8 uncorrectable blocks must occur, and the lock must hold
+       (one rise of rx_lock and no fall, no lock-lost block, LOCK_LOSS and
+       the lock-lost interrupt bit 0), because no block has a rival.
    * - top_fail_dist
      - Noisy blocks at 3.75 dB with FAIL_DIST 0 and FAIL_LIMIT 1, then at
        3.5 dB with FAIL_DIST 2 and FAIL_LIMIT 2. The model predicts the drops
        and the hunts that follow. Then clean blocks at FAIL_DIST 2 whose
        alignment fields are sent 1 or 2 bits off the word, which must cause
        no drop and must hit the within-FAIL_DIST point whatever the noise
-       draw of the simulator.
+       draw of the simulator, and clean blocks whose fields are sent 3 bits
+       off, which must cause a drop. Every block of these streams carries a
+       copy of the alignment word at one place, so that every block has a
+       rival.
    * - top_fail_off
-     - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB, and
+     - FAIL_LIMIT 0 with FAIL_DIST 0 on noisy blocks at 3.5 dB that carry a
+       copy of the alignment word, and
        FAIL_LIMIT 0 on an all-zero payload locked at a wrong phase. rx_lock
        rises once and never falls, no block is flagged lock-lost, and
        LOCK_LOSS and the lock-lost interrupt bit stay 0.
    * - top_relock
      - LOCK_COUNT 1 and FAIL_LIMIT 1 on an all-zero payload locked at its
-       row 127 copy, 23 cases. The input is held so that the drop falls in
-       the words around the end of wrong-phase block 3 or the start of block
-       4 at 13 lane positions, with and without idle cycles at the drop. The
+       row 127 copy, 23 cases. The block framed at the lock has no rival, so
+       the second block is the first one counted. The input is held so that
+       the drop falls in the words around the end of wrong-phase block 4 or
+       the start of block 5 at 13 lane positions, with and without idle
+       cycles at the drop. The
        model decides what is framed and flagged, and it must frame the block
        at the next marker one block on.
    * - top_resets
@@ -610,10 +646,22 @@ parentheses, or not at all where no number is given.
      - top_review, top_relock
    * - quality_drop
      - top_zero_rows0 to top_zero_rows7, top_zero_mag4, top_fail_dist
+   * - quality_drop (10)
+     - top_copy_acquire
+   * - quality_drop (6), lock_lost_by_misses (6)
+     - top_copy_relock
+   * - quality_drop, quality_count_uncorrectable
+     - top_zero_vary0 to top_zero_vary7
+   * - quality_rival (40), quality_count_uncorrectable
+     - top_copy_acquire
+   * - quality_rival (24), quality_count_uncorrectable
+     - top_copy_relock
    * - quality_count
      - top_fail_off
-   * - quality_within_dist
+   * - quality_within_dist, quality_count_far
      - top_fail_dist
+   * - quality_uncorrectable_no_rival (8)
+     - top_noisy_hold
    * - quality_drop_candidate_in_history
      - top_relock
    * - tie_least_reliable, llr_most_negative
@@ -654,6 +702,14 @@ parentheses, or not at all where no number is given.
      - top_random_long
    * - reset_domain.presetn, reset_domain.rx_rst_n, reset_domain.tx_rst_n
      - top_random_long
+
+The quality points are counted by the model. quality_rival is a framed
+block whose rival evaluations matched before its marker check.
+quality_count_uncorrectable is a block that the drop counted although its
+alignment field was within FAIL_DIST, and quality_count_far one that it
+counted although it was correctable. quality_uncorrectable_no_rival is an
+uncorrectable block with a matching marker that reset the count because it
+had no rival.
 
 The points passes_3 to passes_6, frame_offset classes, clean_payload_sent
 and rx_reset_cuts_burst are counted and printed for every run. The random
@@ -709,11 +765,63 @@ Verilator). A Verilator build with the flags of ``make coverage`` then ran
 ``top_random_long`` seed 1 to its end without an error, on the same stream up
 to that block.
 
-The tests added for the quality drop by the decoded alignment field
-(``top_fail_dist``, ``top_fail_off``, ``top_relock``, ``top_zero_rows0`` to
-``top_zero_rows7`` and ``top_zero_mag4``) failed or could not reach their
-checks on the earlier rule, which counted uncorrectable blocks. On the
-release candidate ``top_fail_dist`` sees 4 drops at FAIL_DIST 0 and 3 at
-FAIL_DIST 2, ``top_relock`` passes all 23 placements, and the all-zero tests
-reach the true phase from every start row: row 0 needs no drop, rows 1 to
-120 need three, rows 121 to 124 two and rows 125 to 127 one.
+The quality drop has had two rules before the present one. The first
+counted uncorrectable blocks and dropped lock on a noisy true phase. The
+second counted only blocks whose decoded alignment field was more than
+FAIL_DIST off, and it kept a wrong phase whose field stays close, as with
+an all-zero payload at magnitudes drawn per position or a copy of the
+alignment word in every block. The rival rule replaced it. The tests below
+were run through the simulator script on the seeds of ``dv/tests.list``,
+first on the RTL before the framer change and then on the RTL with it. The
+wall times include the compile and were taken with two simulations at a
+time on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - RTL before the change
+     - RTL with the change
+     - Wall time
+   * - top_zero_vary0 to top_zero_vary7
+     - top_zero_vary0 and top_zero_vary7 fail: rx_lock stays high where the
+       model drops, on every start row but row 0 (the other six were not run)
+     - Pass. Row 0 needs no drop, rows 1 to 120 three, 121 to 124 two and
+       125 to 127 one.
+     - 146 to 354 s each
+   * - top_copy_acquire
+     - Fails in all 10 cases, the copies' phase is never left
+     - Pass, 9 blocks on the copies' phase, one drop, 11 clean blocks on the
+       true phase in every case
+     - 124 s
+   * - top_copy_relock
+     - Fails in all 6 cases, the copies' phase is never left after the loss
+     - Pass, one loss by misses, one drop, 10 clean blocks on the true phase
+       in every case
+     - 82 s
+   * - top_noisy_hold
+     - Pass
+     - Pass, 20 of 21 blocks uncorrectable, no loss of lock
+     - 41 s
+   * - top_fail_dist
+     - Fails, rx_lock differs from the model
+     - Pass, 3 drops at FAIL_DIST 0 and 3 at FAIL_DIST 2
+     - 50 s
+   * - top_fail_off
+     - Pass
+     - Pass
+     - 45 s
+   * - top_relock
+     - Fails, the drop comes one block early
+     - Pass, all 23 placements
+     - 96 s
+
+On the RTL with the change, every other FEC top-level entry of
+``dv/tests.list`` passes as well, ``top_long`` over its 2,000 blocks and its
+variants over 400. The one-magnitude runs ``top_zero_rows0`` to
+``top_zero_rows7`` take 55 to 82 s each and need the same drops per start
+row as the runs with drawn magnitudes. A Verilator build with the flags of
+``make coverage`` ran ``top_copy_acquire``, ``top_copy_relock`` and
+``top_noisy_hold`` on the same RTL, and all three pass, with 16 copy places
+drawn by its own solver. The unit tests, the receiver's tests,
+``make long`` and ``make coverage`` were not run on it.
