@@ -139,13 +139,21 @@ point, in parallel. The test sends 200 random-payload blocks through the
 design's own transmitter and the testbench channel with the convention above
 (Q = 1, no erasures, gaps or slips, default registers) and compares every
 received payload with the transmitted one. The frame quality drop runs at its
-default settings. Near the threshold many blocks are uncorrectable, and the
-quality drop must still keep the true phase, so the test fails when it is
+default settings. Near the threshold most blocks are uncorrectable, and the
+quality drop counts them only when they have a rival (interface
+specification, section "Frame quality drop"), which a random payload seldom
+gives. The true phase must therefore be kept, and the test fails when it is
 left. Every framed block must come out once and in order as the transmitted
 block after the previous one, ``rx_lock`` must rise once and never fall, and
 the LOCK_LOSS counter and the lock-lost interrupt bit must stay 0. The
 testbench draws its own noise, so the RTL and the models see different noise
 samples.
+
+For every point the target prints the framed and released blocks, the rises
+and falls of ``rx_lock`` and the lock-lost blocks from the test's log. It
+fails when a point did not run to a result, measured fewer than 200 blocks,
+released fewer blocks than it framed, lost the lock, or reported a block
+clean with payload errors.
 
 .. list-table:: Measured with ``make accuracy-rtl``, 200 blocks per point
    :header-rows: 1
