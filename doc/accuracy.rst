@@ -187,10 +187,13 @@ clean with payload errors.
      - 0
 
 The RTL crosses BER 1e-4 at 4.221 dB and the float model at 4.167 dB, a gap
-of 0.054 dB against the limit of 0.25 dB. The figures were measured at the
-default settings, FAIL_DIST 4 and FAIL_LIMIT 4 included. At every point the
-framer stayed locked on the true phase from its first lock, and all 208
-framed blocks came out in order.
+of 0.054 dB against the limit of 0.25 dB. The figures were measured on commit
+d7f2e08, whose framer counts a block toward the quality drop only when it had
+a rival, at the default settings (FAIL_DIST 4 and FAIL_LIMIT 4 included). At
+every point ``rx_lock`` rose once and never fell, no block was flagged
+lock-lost, and all 208 framed blocks came out in order, 1,664 in all. The
+run took 343 s on 3 jobs of a shared machine. The RTL before the rival rule
+gave the same bit errors at every point with the same seeds.
 
 Erasure bursts in noise
 -----------------------
