@@ -6,7 +6,9 @@ through it, again later by a second review of the plan against the
 requirements, a third time when the quality drop, the framer delay and the
 erasure limit changed for release 1.0, a fourth time when the lane rule
 for positions without reliability and the erasure column rule were added, and
-a fifth time when the column rule moved to a depth of 2.
+a fifth time when the column rule moved to a depth of 2, and a sixth
+time when the quality drop took the rival rule and the port budgets of the
+unit layouts were made to compose.
 Each finding below holds for the plan as it stood. The fix is in
 the design and in this specification, and the test or run named in the last
 column fails without it. Tests are named as in ``dv/tests.list``.
@@ -87,10 +89,11 @@ column fails without it. Tests are named as in ``dv/tests.list``.
      - Quality drop: FAIL_LIMIT released blocks of the current lock with a
        matching marker drop lock, and the hunt restarts at the next match
        after the rejected block's start. Which blocks count was changed by
-       R3-1.
+       R3-1 and again by R6-1.
      - ``top_zero_rows0`` to ``top_zero_rows7`` (all 128 rows at LLR
-       magnitude 15), ``top_zero_mag4`` (every ninth row at magnitude 4),
-       ``framer``
+       magnitude 15), ``top_zero_vary0`` to ``top_zero_vary7`` (all 128 rows
+       at magnitudes drawn per position), ``top_zero_mag4`` (every ninth row
+       at magnitude 4), ``framer``
    * - R2-2
      - A framer already hunting kept the alignment word it captured, so a
        word programmed after power-up was never found.
@@ -122,10 +125,13 @@ column fails without it. Tests are named as in ``dv/tests.list``.
      - High
      - Only blocks whose decoded alignment field is more than FAIL_DIST bits
        off the alignment word count. An uncorrectable block at the true phase
-       keeps its field, because its marker matched before decoding.
+       keeps its field, because its marker matched before decoding. R6-1
+       counts uncorrectable blocks again, but only those with a rival, which
+       a random payload at the true phase gives in about 4.5e-6 of the
+       blocks.
      - ``make pycheck`` (margin at the true phase from 3.4 dB), ``top_fail_dist``,
-       ``top_fail_off``, ``top_ber`` at the default settings (``make
-       accuracy-rtl``)
+       ``top_fail_off``, ``top_noisy_hold``, ``top_ber`` at the default
+       settings (``make accuracy-rtl``)
    * - R3-2
      - With FAIL_DIST at 16, the wrong phase of a clean all-zero payload at
        LLR magnitude 4 decodes only 6 bits off the default word and is never
@@ -252,6 +258,56 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        that trades it.
      - ``top_erasure`` (three blocks of exactly 100 erased positions),
        ``make erasure-trial`` (outside CI)
+   * - R6-1
+     - A wrong phase that keeps its decoded alignment field within FAIL_DIST
+       is never left. An all-zero payload with LLR magnitudes drawn per
+       position locks at parity row 120, 124 or 127 and decodes 0 to 8 bits
+       off, every block uncorrectable. A payload with a copy of the alignment
+       word at one place in every block locks at the copies from acquisition
+       and after a loss of lock, and decodes 0 to 5 bits off. No sent payload
+       comes out.
+     - High
+     - While locked, the framer also evaluates every position that is not a
+       grid marker, and a block has a rival when one matched since the
+       previous marker check of the lock. The drop counts blocks with a
+       rival that are uncorrectable or more than FAIL_DIST bits off. At a
+       wrong phase the true marker is a rival in every block.
+     - ``top_zero_vary0`` to ``top_zero_vary7``, ``top_copy_acquire``,
+       ``top_copy_relock``, ``top_noisy_hold``, ``framer``, ``make pycheck``
+       (drop margins), ``make accuracy-rtl`` (no drop, every framed block
+       out)
+   * - R6-2
+     - A copy of the alignment word at row 8, column 0 of an otherwise
+       all-zero payload makes the phase of row 127 an exact codeword that
+       carries the word in row 0. From most start rows the framer drops
+       through the earlier phases and settles there, and every block is
+       clean with 96 payload bits wrong.
+     - High
+     - None in the framer, because both framings of such a stream are valid
+       blocks and no counting rule can tell them apart. A block-synchronous
+       scrambler outside the marker would, at the cost of a new line format.
+       The interface specification states the limit.
+     - None, listed in the README's known issues
+   * - R6-3
+     - A copy of the alignment word over an otherwise all-zero payload can
+       give up to 9 wrong phases, because each parity row copies row 0 or the
+       copy's row, so the bound of one drop did not hold.
+     - Low
+     - The interface specification gives the bound of one drop for a copy
+       with random data elsewhere only.
+     - ``top_copy_acquire``, ``top_copy_relock`` (copies over random data)
+   * - R6-4
+     - Every payload whose period divides 120 bits (all zeros, all ones,
+       0x55 fill) copies row 0 into parity rows 120, 124 and 127, so the
+       true phase has a rival in every block and FAIL_LIMIT uncorrectable
+       blocks in a row drop it near the decoder's threshold, as under the
+       rule of R2-1.
+     - Medium
+     - None in the design, because such a stream matches at the true and the
+       wrong phases alike and decoding is the only evidence. The interface
+       specification names the payload class and gives the rate.
+     - ``make pycheck`` (all-zero payload at the true phase: 26 drops in 200
+       blocks at 4.0 dB, none at 4.2 dB)
 
 Coherent receiver
 -----------------
