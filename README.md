@@ -42,8 +42,9 @@ that raised them most.
   g(x) = x^7 + x^3 + 1 plus an overall parity bit.
 - Framer that searches 160 bit offsets for a 64-bit alignment word, with
   programmable threshold, lock and unlock counts, and a quality drop that
-  leaves a wrong phase when the decoded alignment field of FAIL_LIMIT blocks
-  in a row is more than FAIL_DIST bits off.
+  leaves a wrong phase after FAIL_LIMIT blocks in a row that are
+  uncorrectable or decode their alignment field more than FAIL_DIST bits
+  off, while another phase matches its marker in every one of them.
 - Symmetric requantization, erasure flags per 20 lanes, per-block mean that
   sets the next block's clip bound and beta scale, and a low-confidence flag
   for weak blocks, blocks with more than ERASE_LIMIT (99) erased positions
@@ -147,9 +148,11 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Blocks with 4 columns of 2 or more erased positions, among them erasures over a weight-16 codeword | never clean (interface specification, "Low confidence") | every such block low-confidence, blocks with exactly 3 such columns and runs of 131 positions not flagged by the column rule, 32 blocks at 20 start lanes | `make test` (top_erase_cols) |
 | The noisy block whose burst wiped two rows and that decoded to a weight-16 neighbour reported clean (design review R4-4) | never clean | low-confidence, design and model agree | `make test` (top_two_rows) |
 | Wrong blocks reported clean in noise, bit-exact model, one erasure burst | none in the requirements (a property of the code and the flag rules, interface specification, "Low confidence") | without erasures 0 in 30,000 at 4.5 dB and 1 in 10,000 at 4.2 dB; one run of 20, 40, 60, 80 positions at 4.5 dB 0, 0, 1, 2 in 20,000 each; two wiped rows 147 in 20,000 at 4.5 dB under the earlier depth-4 rule and 0 now (all flagged); runs of 100 to 131 positions 7 in 30,000 at 4.5 dB, all flagged by the reset ERASE_LIMIT | `make erasure-trial` |
-| Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point, every framed block out, no drop | `make accuracy-rtl` |
+| Fixed-point gap to the floating-point max-log model at BER 1e-4, default settings with the quality drop on | at most 0.25 dB | 0.054 dB for the RTL (4.221 dB against 4.167 dB), 200 blocks per point, at each of 8 points 208 blocks framed and 208 released, one lock and no drop, on commit d7f2e08 | `make accuracy-rtl` |
 | The same gap for the bit-exact Python model of the specification | at most 0.25 dB | 0.032 dB (4.199 dB) | `make accuracy` |
-| All-zero payload from every one of the 128 start rows | true phase within three drops | every row, at most three drops | `make test` (top_zero_rows0 to 7) |
+| All-zero payload from every one of the 128 start rows, one LLR magnitude and magnitudes drawn from 1 to 15 per position | true phase within three drops | every row, at most three drops (row 0 none, rows 1 to 120 three, 121 to 124 two, 125 to 127 one), then clean all-zero blocks | `make test` (top_zero_rows0 to 7, top_zero_vary0 to 7) |
+| Copy of the alignment word at one place in every block, random data elsewhere | copies' phase left, sent payloads exact and clean | one drop in each of 10 draws from acquisition and 6 after a loss of lock, then the true phase with exact, clean payloads | `make test` (top_copy_acquire, top_copy_relock) |
+| Noisy true phase, random payload, reset settings | no drop | no loss of lock over a run of 8 or more uncorrectable blocks at 3.5 dB | `make test` (top_noisy_hold) |
 | Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +53.6 ps, TNS 0, 2,843,031 cells, 654,408 flops, 431,262 um², layout estimate +13 ps (run 9) | `make synth` |
 | Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +2.2 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the units whose RTL changed later again (conditioner and SISO lane, 11 minutes; conditioner and framer, 8 minutes; registers and conditioner on the release RTL, 7 minutes) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
@@ -204,7 +207,8 @@ processors, so its wall time did not fall.
 | CI time on 8 idle processors not measured for this landing | The 2-processor limit is met (84 minutes on commit 13d715f). The last idle 8-processor measurement is of commit 36af95e (28 minutes), before the receiver's coverage runs and proofs joined; a 6-processor run of this landing's commit took 32 minutes (1,911 s) while it shared the machine with the 2-processor run for its first 24 minutes, so the half hour on 8 processors is likely but not shown. The equivalence proofs of M16 and M29 still take most of that step, and the C++ compile of the FEC's top-level coverage build is its longest single job. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
 | Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
-| Quality drop depends on the alignment word | With the default word, the wrong phases of a clean all-zero payload decode 6 to 32 bits off, above FAIL_DIST (4). Other words came within 3 bits, and in noise a wrong phase of an all-zero payload can decode to the right payload and be kept until the payload changes. `dv/py/drop_margin.py --align WORD` checks a word. |
+| A payload can make a wrong phase a valid block | A copy of the alignment word at row 8, column 0 of an otherwise all-zero payload makes the phase of row 127 an exact codeword carrying the word. The framer can settle there, and every block is then clean with a wrong payload. No framer rule can tell two valid framings apart, so such payloads must be kept off the link, for example by a scrambler upstream (interface specification, "Frame quality drop"). |
+| Periodic payloads can lose lock near the decoder's threshold | A payload whose period divides 120 bits (all zeros, all ones, 0x55 fill) has a rival at the true phase in every block, so FAIL_LIMIT uncorrectable blocks in a row drop the true phase. For the all-zero payload that gave 26 drops in 200 blocks at 4.0 dB and none at 4.2 dB (`make pycheck`). Random payloads give a rival in about 4.5e-6 of the blocks. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
