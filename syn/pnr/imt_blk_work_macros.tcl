@@ -1,0 +1,34 @@
+# Bank positions of the working blocks
+
+place_macro -macro_name {g_ctx\[0\].g_bank\[0\].u_bank} -location {885.456 340.32} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[10\].u_bank} -location {680.112 825.024} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[11\].u_bank} -location {722.256 496.272} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[12\].u_bank} -location {237.552 340.32} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[13\].u_bank} -location {195.408 829.824} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[14\].u_bank} -location {231.792 17.184} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[15\].u_bank} -location {883.824 501.888} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[1\].u_bank} -location {562.32 178.752} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[2\].u_bank} -location {237.552 501.888} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[3\].u_bank} -location {356.976 830.016} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[4\].u_bank} -location {1003.248 799.872} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[5\].u_bank} -location {902.688 17.184} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[6\].u_bank} -location {75.984 325.584} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[7\].u_bank} -location {71.04 487.152} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[8\].u_bank} -location {545.328 340.32} -orientation R0
+place_macro -macro_name {g_ctx\[0\].g_bank\[9\].u_bank} -location {723.888 49.152} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[0\].u_bank} -location {1045.392 501.888} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[10\].u_bank} -location {775.056 663.456} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[11\].u_bank} -location {411.696 663.456} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[12\].u_bank} -location {400.752 90.24} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[13\].u_bank} -location {33.84 810.288} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[14\].u_bank} -location {239.184 178.752} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[15\].u_bank} -location {560.688 501.888} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[1\].u_bank} -location {399.12 501.888} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[2\].u_bank} -location {237.552 663.456} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[3\].u_bank} -location {518.544 825.024} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[4\].u_bank} -location {841.68 829.584} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[5\].u_bank} -location {885.456 178.752} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[6\].u_bank} -location {70.224 164.016} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[7\].u_bank} -location {75.984 648.72} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[8\].u_bank} -location {562.32 17.184} -orientation R0
+place_macro -macro_name {g_ctx\[1\].g_bank\[9\].u_bank} -location {723.888 210.72} -orientation R0
