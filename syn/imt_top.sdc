@@ -9,20 +9,31 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # Port budgets
 # A path between two units runs through the driver's output, the wire and the
 # receiver's input. Each unit sees the other 70% of the period as external
-# delay, so its own part of a port path keeps 30% less the setup uncertainty,
-# and two connected units leave 40% of the period to the wire. Every output
-# holds its old value at least as long as every input assumes, so the
-# minimum delays compose too.
+# delay, so its own part of a port path keeps 30% less the setup uncertainty
+# (700 ps). The assembled path pays the uncertainty once, so the wire between
+# two units keeps 1,050 ps. Outputs must hold for 50 ps plus the hold
+# uncertainty after the reference edge and inputs assume 50 ps, so the
+# minimum delays compose with 20 ps to spare for skew between the two
+# reference registers.
 set port_side_share 0.30
 set port_max_delay [expr {(1.0 - $port_side_share) * $clk_period}]
 set port_min_delay 50
 set input_min_delay $port_min_delay
 set output_min_delay [expr {-$port_min_delay}]
 
+# Split the period of the APB response
+# The APB master launches psel, penable and pwrite and samples pready, pslverr
+# and prdata in the same cycle, and the registers answer through logic alone.
+# At 70% on both ends that path would keep -1,050 ps, so these six ports take
+# 35% each and the response keeps the same 700 ps as any other unit side.
+set apb_port_delay [expr {0.5 * $port_max_delay}]
+
 # Collect the ports
 set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set data_outputs [all_outputs]
+set apb_inputs [get_ports -quiet {psel penable pwrite}]
+set apb_outputs [get_ports -quiet {pready pslverr prdata*}]
 
 # Pick a register clock pin as the port reference
 # Every data port is driven or captured by a register of another unit on the
@@ -44,6 +55,12 @@ set_input_delay -clock clk {*}$port_reference -max $port_max_delay $data_inputs
 set_input_delay -clock clk {*}$port_reference -min $input_min_delay $data_inputs
 set_output_delay -clock clk {*}$port_reference -max $port_max_delay $data_outputs
 set_output_delay -clock clk {*}$port_reference -min $output_min_delay $data_outputs
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock clk {*}$port_reference -max $apb_port_delay $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -clock clk {*}$port_reference -max $apb_port_delay $apb_outputs
+}
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
