@@ -10,8 +10,3 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export DIE_AREA  = 0 0 220 140
 export CORE_AREA = 5 5 215 135
 export PLACE_DENSITY = 0.55
-
-# Aim hold repair 15 ps past zero
-# The data inputs reach the macro data pins, which need 50 ps of hold, and
-# repair on estimated wires left six of them 9.3 ps short at BC after routing.
-export HOLD_SLACK_MARGIN = 15
