@@ -10,3 +10,6 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export DIE_AREA  = 0 0 220 140
 export CORE_AREA = 5 5 215 135
 export PLACE_DENSITY = 0.55
+
+# Finish hold repair at the macro data pins after global routing
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/pnr/imt_blk_ibuf_hold.tcl
