@@ -55,9 +55,12 @@ every unit alone, because it finds the clock and the data ports by name.
    * - Clock ``clk``
      - 2,500 ps, setup uncertainty 50 ps, hold uncertainty 20 ps
    * - Input delay, every port but ``clk``
-     - 750 ps maximum, 50 ps minimum
+     - 1,750 ps maximum (70% of the period), 50 ps minimum
    * - Output delay, every output
-     - 750 ps maximum, -25 ps minimum
+     - 1,750 ps maximum, -50 ps minimum
+   * - Maximum delay of ``psel``, ``penable``, ``pwrite``, ``pready``,
+       ``pslverr`` and ``prdata``
+     - 875 ps (35% of the period)
    * - Port reference
      - The clock pin of the first register of the unit, by name
    * - Input drive
@@ -65,22 +68,54 @@ every unit alone, because it finds the clock and the data ports by name.
    * - Output load
      - 2 fF
 
-The port budget gives each side of a port 30% of the period and leaves the
-rest to the wire between two blocks. Inside a unit the same budget applies to
-ports that the full design drives straight from a register, so a unit run is
-pessimistic at its ports. Failing paths that start or end at a unit port are
-therefore judged in the full design.
+A path between two units runs through the driver's output, the wire and the
+receiver's input. Each unit sees 70% of the period as external delay, so its
+own part of a port path keeps 30% less the setup uncertainty, which is
+700 ps. The assembled path pays the uncertainty once, so the wire between two
+units keeps 1,050 ps. An output must hold its old value until 70 ps after the
+reference edge (the 50 ps of the minimum delay plus the hold uncertainty),
+while an input assumes 50 ps, so the minimum delays compose with 20 ps to
+spare for skew between the reference registers of the two units.
+
+The APB master launches ``psel``, ``penable`` and ``pwrite`` and samples
+``pready``, ``pslverr`` and ``prdata`` in the same cycle, and the registers
+answer through logic alone. At 70% on both ends that response would keep
+-1,050 ps, so these six ports take 35% each, and the response keeps the same
+700 ps as any other unit side.
 
 The port delays count from the clock at a register clock pin of the unit
 (``-reference_pin``), not from the ``clk`` port. In the full design every
 data port of a unit is driven or captured by a register of a neighbouring
 unit on the same clock tree, so its data launches one insertion delay after
 the clock edge at the port. Counted from the ``clk`` port, an input would
-launch a whole tree early. In the input buffer that showed as 2,150 hold
-violations between the data inputs and the macro data pins, because hold
-repair padded every input path by the insertion delay and stopped at its
-buffer limit. Before the clock tree is built the reference pin is ideal, like
-the port, so synthesis sees the same constraints as before.
+launch a whole tree early, and in the input buffer hold repair then padded
+every input path by the insertion delay and stopped at its buffer limit.
+Before the clock tree is built the reference pin is ideal, like the port, so
+synthesis sees the same constraints as before. After the tree is built, the
+timer launches a port path at the late clock arrival at the reference pin
+and captures it at the early arrival at the endpoint, and it removes no
+common-path pessimism between the two. Every port path of a unit run
+therefore also pays the early-to-late spread of the shared part of the tree
+(about 12 ps at WC in the iteration controller), and any skew between the
+reference register and the endpoint.
+
+The uniform budget cannot time two kinds of port paths, and you must read the
+layout results with this in mind:
+
+* A combinational path from an input to an output of a unit is charged the
+  external delay at both ends and keeps 2,500 - 1,750 - 1,750 - 50 = -1,050 ps
+  whatever its own delay. Besides the APB response, such paths are the
+  combinational read of a working-block bank, the reset and status inputs
+  that the registers pass to ``prdata``, and the reset and payload inputs that
+  the transmitter passes to its ready and event outputs.
+* A port whose other side is a register with no logic behind it leaves that
+  side clock-to-Q and a buffer, but the budget still gives this side only
+  700 ps. The iteration controller and the conditioner take more than that
+  from inputs that ``imt_siso`` and the framer drive straight from registers.
+
+Per-port budgets taken from the timing of the full design would time both
+kinds, and they have not been built. The full design's synthesis
+(``make synth``) times every such path whole.
 
 Timing exceptions
 -----------------
@@ -104,8 +139,9 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized nine times with ``make synth``, the first
-two on 8 threads and the last seven on 4, 4, 6, 4, 4, 4 and 4 threads, and
+The full design was synthesized eleven times with ``make synth``, the first
+two on 8 threads, the next seven on 4, 4, 6, 4, 4, 4 and 4 threads and runs
+10 and 11 on 3, and
 every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
 machine was running other jobs during these runs, at a load of 30 to 60 on 8
 cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
@@ -125,6 +161,8 @@ the RTL, never by relaxing the clock.
      - Run 7
      - Run 8
      - Run 9 (release)
+     - Run 10
+     - Run 11
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -135,6 +173,8 @@ the RTL, never by relaxing the clock.
      - +154.1
      - +267.2
      - +53.6
+     - +161.8
+     - -23.5
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
@@ -145,6 +185,8 @@ the RTL, never by relaxing the clock.
      - 0
      - 0
      - 0
+     - 0
+     - -317.2 over 44 endpoints
    * - Layout estimate (ps)
      - -91
      - +5
@@ -155,6 +197,8 @@ the RTL, never by relaxing the clock.
      - +2
      - +17
      - +13
+     - -60
+     - +41
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -165,6 +209,8 @@ the RTL, never by relaxing the clock.
      - 2,842,840
      - 2,843,513
      - 2,843,031
+     - 2,848,159
+     - 2,847,814
    * - Flops
      - 644,198
      - 644,589
@@ -175,7 +221,11 @@ the RTL, never by relaxing the clock.
      - 654,536
      - 654,408
      - 654,408
+     - 654,408
+     - 654,418
    * - Macros
+     - 12
+     - 12
      - 12
      - 12
      - 12
@@ -195,6 +245,8 @@ the RTL, never by relaxing the clock.
      - 431,736.6
      - 431,385.0
      - 431,261.9
+     - 431,939.3
+     - 432,216.6
    * - Runtime (s)
      - 880
      - 588
@@ -205,6 +257,8 @@ the RTL, never by relaxing the clock.
      - 316
      - 390
      - 635
+     - 288
+     - 222
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -215,6 +269,8 @@ the RTL, never by relaxing the clock.
      - 7,511
      - 7,449
      - 7,675
+     - 7,686
+     - 7,596
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -296,6 +352,46 @@ iteration controller (``u_iter_ctl.slot_cnt``) to the input register of a
 SISO lane (``u_siso.g_lane[3].u_lane.lane_y_s1``). The framer's RTL is the
 same in runs 8 and 9, so the move of its worst path from +267.2 ps to
 +53.6 ps comes from synthesis alone, as between runs 6 and 7.
+
+Run 10, on commit 753814b, has the release RTL of run 9 and the port budgets
+of section "Constraints" (70% of the period as external delay, the APB
+response at 35% on each end). It meets the clock with +161.8 ps and no
+failing endpoint, and its worst path again runs from the shadow flag of the
+lock module to its end-of-block count. Its layout estimate misses by 60 ps on
+paths from a register straight to an output of ``imt_top``: from
+``u_out.rx_out_eob`` to ``rx_out_eob`` (-59.8 ps, three inverters),
+``u_out.rx_out_status[16]`` to ``rx_out_status[16]`` (-35.0 ps) and
+``u_tx.tx_step_q[0]`` to ``tx_in_eob`` (-25.8 ps). The estimate starts each of
+these registers where it sits in an estimated clock tree (up to 400 ps after
+the edge) but counts the output delay from the clock at the port, so these
+paths do not get back the tree depth that the reference pin returns after
+layout. They have no logic to shorten. The internal paths that the unit
+layouts cannot time whole meet the estimate: from the tag pipeline of the SISO lanes to the beta register
+of the iteration controller with +170.1 ps, and from the slot counter of the
+iteration controller through a bank and the rotator into a SISO lane
+(``u_siso.g_lane[6].u_lane.lane_rel_s1``) with +176.8 ps. The APB response
+from ``psel`` to ``prdata[31]`` keeps +197.3 ps. Run 10 took 288 s on 3
+threads with a peak of 7,686 MB, on a machine at a load of 6 to 20 on 8
+cores.
+
+Run 11, on commit 0beeeed, adds the framer's change that counts a released
+block toward the quality drop only when it had a rival, and the matching
+change of the output unit. It misses the clock by 23.5 ps, with a TNS of
+-317.2 ps over 44 endpoints, all in the framer: from the shadow flag of the
+lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block lane
+(``frm_eob_lane_q``, 6 endpoints, -23.5 ps) and to the grid bound
+(``frm_grid_above_q``, 36 endpoints, -13.2 ps and less), and to two bits of
+``u_rx_framer.u_line.mark_sob_off_s4``. The path runs through 34 cells after
+its start register, with fanouts of 25, 20 and 18 on its way. Runs 7, 9 and
+10 had their worst path from the same start point and met it with +53.6 ps
+or more, and the change added logic to the lock module, where the path
+starts and ends. Its fix belongs to the framer's RTL and has not been made.
+The layout estimate of run 11 is +41 ps, set by the path from the tag pipeline of the SISO lanes to
+the beta register of the iteration controller, and the register-to-output
+paths that limited the estimate of run 10 keep +52.5 ps and more. Between
+runs 10 and 11 only the framer and the output unit changed, so the estimate
+of these paths moves by about 100 ps from synthesis alone. Run 11 took 222 s
+on 3 threads with a peak of 7,596 MB.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -404,9 +500,14 @@ Failing paths
      - ``u_rx_framer.u_lock.frm_shadow_q``
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
+   * - Full design, run 11
+     - ``u_rx_framer.u_lock.frm_shadow_q``
+     - ``u_rx_framer.u_lock.frm_eob_lane_q`` and ``frm_grid_above_q``,
+       ``u_rx_framer.u_line.mark_sob_off_s4``, 44 endpoints
+     - -23.5
 
-Runs 5 to 8 have no failing path. The fixes are described under
-"Results".
+Runs 5 to 10 have no failing path. The fixes are described under
+"Results", and the failing path of run 11 has not been fixed.
 
 Layout
 ------
@@ -480,139 +581,215 @@ Results
      - 1,114
      - 1
      - 0
-     - 1,427.6
-     - 60.6
-     - 1,452.9
-     - 19.9
+     - 419.0
+     - 54.9
+     - 449.4
+     - 17.5
      - 1,611.3
      - yes
      - passed
-     - 75
-     - 1
+     - 42
+     - 0
    * - ``imt_blk_ibuf``
-     - 9,016
+     - 11,798
      - 10
      - 0
-     - 1,051.1
-     - 22.7
-     - 1,369.9
-     - 2.6
-     - 16,119.5
-     - yes
-     - passed
-     - 155
-     - 2
-   * - ``imt_regs``
-     - 5,563
-     - 0
-     - 0
-     - 657.9
-     - 19.0
-     - 803.4
-     - 22.4
-     - 786.9
-     - yes
-     - passed
-     - 138
-     - 5
-   * - ``imt_tx``
-     - 20,801
-     - 0
-     - 0
-     - 764.6
-     - 35.8
-     - 857.7
-     - 9.2
-     - 2,915.4
-     - yes
-     - passed
-     - 146
-     - 12
-   * - ``imt_iter_ctl``
-     - 22,823
-     - 0
-     - 0
-     - 351.4
-     - 42.0
-     - 1,029.4
-     - 9.9
-     - 2,811.4
-     - yes
-     - passed
-     - 95
-     - 44
-   * - ``imt_llr_cond``
-     - 30,040
-     - 0
-     - 0
-     - 656.2
-     - 11.9
-     - 1,188.4
-     - 2.2
-     - 3,837.1
-     - yes
-     - passed
-     - 224
-     - 31
-   * - ``imt_blk_bank``
-     - 53,913
-     - 0
-     - 0
-     - 332.9
-     - 59.2
-     - 645.4
-     - 21.4
-     - 7,494.0
-     - yes
-     - passed
-     - 212
-     - 19
-   * - ``imt_siso_lane``
-     - 156,014
-     - 0
-     - 0
-     - 1,250.6
-     - 30.0
-     - 1,478.9
-     - 11.0
-     - 20,076.2
-     - yes
-     - passed
-     - 436
-     - 49
-   * - ``imt_rx_framer``
-     - 68,548
-     - 0
-     - 0
-     - 510.1
-     - 10.0
-     - 1,123.6
-     - 4.4
-     - 9,181.2
-     - yes
-     - passed
-     - 214
-     - 68
-   * - ``imt_out``
-     - 16,306
-     - 0
-     - 0
-     - 1,358.9
-     - 18.6
-     - 1,540.7
+     - 135.2
+     - 43.0
+     - 274.8
      - 7.8
-     - 2,079.3
+     - 16,386.0
      - yes
      - passed
-     - 73
-     - 4
+     - 189
+     - 1
+   * - ``imt_regs``
+     - 6,002
+     - 0
+     - 0
+     - -335.4
+     - 19.0
+     - -258.9
+     - 9.3
+     - 833.0
+     - yes
+     - missed
+     - 48
+     - 1
+   * - ``imt_tx``
+     - 21,313
+     - 0
+     - 0
+     - -1,189.8
+     - 39.2
+     - -1,120.4
+     - 9.4
+     - 2,952.4
+     - yes
+     - missed
+     - 67
+     - 7
+   * - ``imt_iter_ctl``
+     - 24,561
+     - 0
+     - 0
+     - -351.3
+     - 17.7
+     - 172.5
+     - 13.1
+     - 3,108.7
+     - yes
+     - missed
+     - 64
+     - 13
+   * - ``imt_llr_cond``
+     - 33,384
+     - 0
+     - 0
+     - -108.5
+     - 9.1
+     - 300.7
+     - 5.2
+     - 4,149.6
+     - yes
+     - missed
+     - 76
+     - 16
+   * - ``imt_blk_bank``
+     - 58,630
+     - 0
+     - 0
+     - -1,545.1
+     - 51.0
+     - -1,316.8
+     - 2.6
+     - 8,154.1
+     - yes
+     - missed
+     - 110
+     - 8
+   * - ``imt_siso_lane``
+     - 160,392
+     - 0
+     - 0
+     - 247.3
+     - 28.1
+     - 467.6
+     - 7.3
+     - 20,379.1
+     - yes
+     - passed
+     - 288
+     - 61
+   * - ``imt_rx_framer``
+     - 75,000
+     - 0
+     - 0
+     - -218.0
+     - 5.0
+     - 226.8
+     - 4.3
+     - 10,071.6
+     - yes
+     - missed
+     - 150
+     - 44
+   * - ``imt_out``
+     - 16,678
+     - 0
+     - 0
+     - 389.3
+     - 18.8
+     - 552.6
+     - 8.1
+     - 2,116.1
+     - yes
+     - passed
+     - 54
+     - 3
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. The rows were measured by three calls of
-``make pnr`` on 4 threads (``NUM_CORES=4 SYNTH_THREADS=4``), and each call
-printed its table with ``scripts/pnr_report.py`` as its last step.
+proof that of the routed-netlist proof. Four of the ten units pass, and
+six miss setup, as the next table shows. Every routed netlist was
+proved equal to its RTL, every net was routed and the router left no
+violation in any unit.
+
+.. list-table:: Failing paths of the unit layouts
+   :header-rows: 1
+
+   * - Unit
+     - Worst failing path
+     - Other side in ``imt_top``
+     - Use of each side
+   * - ``imt_regs``, WC and BC setup, 34 endpoints
+     - ``rst_n`` to ``prdata[30]``, -335.4 ps, and the status inputs (``st_rx_lock``, ``st_tx_in_step``) to ``prdata``
+     - The reset synchronizer of ``imt_top``, the framer and the transmitter on one side, the APB master on the other
+     - 147 ps of logic from ``rst_n`` to ``prdata``, a combinational path through the unit
+   * - ``imt_tx``, WC and BC setup, 5 endpoints
+     - ``tx_in_sob`` to ``ev_tx_sync_err``, -1,189.8 ps, and ``tx_in_valid`` and ``rst_n`` to ``ev_tx_underrun``, ``ev_tx_block``, ``tx_in_ready`` and ``tx_in_eob``
+     - Inputs of ``imt_top`` and the reset synchronizer on one side, the counters of ``imt_regs`` and outputs of ``imt_top`` on the other
+     - 122 ps of logic from ``tx_in_sob`` to ``ev_tx_sync_err``, a combinational path through the unit
+   * - ``imt_iter_ctl``, WC setup, 126 endpoints
+     - ``siso_out_group[2]`` through the early termination monitor to ``siso_in_alpha[1]``, -351.3 ps
+     - The last stage of the tag pipeline of ``imt_siso`` (``siso_tag_pipe[16]``), with no logic after it
+     - 1,009 ps from the port to the register, against 700 ps
+   * - ``imt_llr_cond``, WC setup, 640 endpoints
+     - ``frm_llr[766]`` through the requantization to ``cnd_mag_c1[613]``, -108.5 ps
+     - The delay line of the framer (``dl_llr``), with no logic after it
+     - 777 ps from the port to the register
+   * - ``imt_blk_bank``, WC and BC setup, 736 endpoints
+     - ``bank_rd_entry[1]`` through the read multiplexer to ``bank_rd_c[45]``, -1,545.1 ps, and every other read data output
+     - The entry logic of ``imt_blk_work`` on one side, its context select and the rotator on the other
+     - 472 ps from the entry to the read data, a combinational path through the unit
+   * - ``imt_rx_framer``, WC setup, 1,600 endpoints
+     - ``cfg_align[52]`` through the offset search to ``u_search.srch_hi_s2[364]``, -218.0 ps, and the same to ``srch_lo_s2``
+     - The ALIGN register of ``imt_regs`` (``align_q``), with no logic after it
+     - 888 ps from the port to the register
+
+All six misses are port paths of the two kinds that the uniform budget
+cannot time (section "Constraints"). In the iteration controller, the
+conditioner and the framer, the other side is a register with no logic after
+it, so in the full design the path has the period less that register's
+clock-to-Q and the wire. The failing paths of the registers, the transmitter
+and the bank pass through the unit from input to output. No RTL fix of these
+paths is local. Every one of them starts at an input and ends at the first
+register or at an output, so a register in the path would change the cycle
+in which the unit responds, and the design is released. The full design's
+synthesis (run 10) times all of them whole with positive slack, and the
+estimate gives the path from the tag pipeline into the iteration controller
++170.1 ps and the path from the slot counter through a bank into a SISO lane
++176.8 ps.
+
+The APB response of the registers kept -1,240.9 ps at WC in the first run,
+with 70% on both ends of ``psel`` to ``prdata``, and the split of that period
+took it to -335.4 ps. For the five other units the second attempt would be
+per-port budgets, which have not been built. The framer was also laid out on
+the RTL before the merge of its quality-drop change, where it missed setup
+by 208.1 ps at WC over 1,690 endpoints on the same path from ``cfg_align``.
+
+The input buffer took three runs. With the composed minimum delays, the data
+inputs (``asm_wr_data``, driven straight from registers of ``imt_blk_asm``)
+reach the data pins of the macros, which need 50 ps of hold, and the clock
+pin of a macro arrives about 26 ps after the reference register at BC. The
+first run ended 9.3 ps short at BC on 6 endpoints, because hold repair
+stopped at its buffer limit. With repair aimed 15 ps past zero
+(``HOLD_SLACK_MARGIN``) it stopped there again and left 190 endpoints up to
+13.7 ps short, so that setting was dropped. The unit now repairs hold a
+second time after global routing with a higher buffer limit and a 10 ps
+margin (``syn/pnr/imt_blk_ibuf_hold.tcl``, run as ``POST_GLOBAL_ROUTE_TCL``),
+places and routes the new buffers, and passes with +7.8 ps at BC. The flow
+inserted 1,494 hold buffers after the clock tree and 1,962 after global
+routing, and the second repair 761 more.
+
+The rows were measured by the four calls below, on 3 threads
+(``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
+are upper bounds. Each call printed its table with ``scripts/pnr_report.py``
+as its last step, and the times include synthesis and the proofs. The
+constraints of commit 862c662 differ from those of the later commits only at
+the APB ports, which only ``imt_regs`` has, and the RTL of every unit but
+the framer and the output unit is the same in all four commits.
 
 .. list-table::
    :header-rows: 1
@@ -621,58 +798,34 @@ printed its table with ``scripts/pnr_report.py`` as its last step.
      - Commit
      - Rows
      - Wall time
-   * - ``make pnr``
-     - 42065f8
-     - The six units other than ``imt_regs``, ``imt_llr_cond``,
-       ``imt_siso_lane`` and ``imt_rx_framer``
-     - 32 min 28 s for all ten units
-   * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
-     - f47ad29
-     - ``imt_siso_lane``
-     - 11 min 14 s
-   * - ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"``
-     - 0734ce1
-     - ``imt_rx_framer``
-     - 7 min 55 s
-   * - ``make pnr PNR_UNITS="imt_regs imt_llr_cond"``
-     - 3ec6e12
-     - ``imt_regs`` and ``imt_llr_cond``
-     - 7 min 1 s
-
-All four calls passed, and the times include synthesis and the proofs. The
-first call laid out all ten units in one run, and every unit passed. The
-second call laid out the conditioner and the SISO lane again after the erasure
-column rule of the conditioner and the zero-reliability rule of the lane were
-added. The third laid out the conditioner and the framer again on the RTL of
-synthesis run 8, and its peak memory was 1.7 GB. The fourth laid out the
-registers and the conditioner again after the reset value of ERASE_LIMIT
-became 99, on the release RTL of synthesis run 9, and its peak memory was
-0.8 GB. Between the commits of the calls, the RTL of a unit changed only
-where a later call laid it out again, except for the erasure depth in the
-shared parameter file, which only the conditioner reads. The earlier layouts
-of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same
-slacks, cells and areas as the first call. The machine was shared with other
-jobs, so the runtimes are upper bounds.
+   * - ``make pnr PNR_UNITS="imt_ram_sp imt_blk_ibuf imt_regs imt_tx imt_iter_ctl imt_llr_cond imt_blk_bank imt_siso_lane"``
+     - 862c662
+     - The six units other than ``imt_regs`` and ``imt_blk_ibuf``
+     - 17 min 20 s
+   * - ``make pnr PNR_UNITS="imt_blk_ibuf imt_regs"``
+     - 78c90f4
+     - ``imt_regs``
+     - 6 min 42 s
+   * - ``make pnr PNR_UNITS="imt_rx_framer imt_out"``
+     - 0beeeed
+     - ``imt_rx_framer`` and ``imt_out``
+     - 4 min 30 s
+   * - ``make pnr PNR_UNITS="imt_blk_ibuf"``
+     - d3dada9
+     - ``imt_blk_ibuf``
+     - 3 min 12 s
 
 Hold repair added buffers in every unit with registers, most of them in the
-input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
-buffers sit in front of the macro data pins. The macro needs 50 ps of hold,
-and with the hold uncertainty of 20 ps that is more than the minimum input
-delay of 50 ps and the port buffer give, so the repair pads the paths that
-miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
-routing). Before the port delays were counted from a register clock pin, the
-same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
-needed 13,811 hold buffers after its clock tree (in a run that was stopped
-there). With the reference pin, the lane of the table needed 1,487 in all.
+input buffer and the SISO lane (2,831 after the clock tree and 1,641 after
+global routing).
 
-The framer before its split into sub-modules was laid out once and failed
-hold at BC by up to 0.53 ps at three delay-line flops, so the framer settings
-now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer
-passes with that setting.
+The logic that no unit covers (the row assembler, the working-block glue and
+its context select, the rotator, the SISO tag pipeline and the glue of
+``imt_top``) is timed only by the full design's synthesis here.
 
-The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
-reference of its RTL holds a constant x, so the proof lets the netlist take
-any value there. The other proofs ran with ``golden_x: free``.
+The reference of the transmitter's RTL holds a constant x, so its proof lets
+the netlist take any value where the RTL is unknown. The other proofs treat
+an unknown of the RTL as a free input that the netlist must follow.
 
 A copy of the routed ``imt_regs`` netlist with one AND gate changed into an OR
 gate was reported not equivalent (exit 1) by the same proof.
@@ -850,14 +1003,16 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 9 of ``make synth`` (section "Results"),
-2,843,031 cells of which 654,408 are flops, and 12 macros, on commit f9686ea.
-The figures below were measured by ``make gate`` on it, with the same RTL, on
-a shared 8-core machine running other jobs, so the times are upper bounds.
-The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
-3 passed the same three tests.
+The latest netlist is that of run 11 of ``make synth`` (section "Results"),
+2,847,814 cells of which 654,418 are flops, and 12 macros, on commit 0beeeed
+with the framer's quality-drop change. The figures below were measured by
+``make gate`` on it, on a shared 8-core machine running other jobs, so the
+times are upper bounds. The netlist misses the clock by 23.5 ps in the
+framer, which a simulation at zero delay does not see. The release netlist
+of run 9 passed the same three tests in 53 s, 52 s and 3.4 s with a peak of
+4,022 MB, and the netlists of runs 8, 7, 6, 5 and 3 passed them too.
 
-.. list-table:: Gate-level tests (``make gate``, release netlist)
+.. list-table:: Gate-level tests (``make gate``, netlist of run 11)
    :header-rows: 1
 
    * - Test
@@ -869,20 +1024,20 @@ The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
    * - top_smoke
      - netlist
      - 1,411
-     - 53
+     - 31.9
      - 4,002
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 52
-     - 4,022
+     - 32.2
+     - 3,974
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 3.4
-     - 453
+     - 1.8
+     - 345
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
