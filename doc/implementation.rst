@@ -588,8 +588,8 @@ Results
      - 1,611.3
      - yes
      - passed
-     - 42
-     - 0
+     - 46
+     - 1
    * - ``imt_blk_ibuf``
      - 11,798
      - 10
@@ -601,7 +601,7 @@ Results
      - 16,386.0
      - yes
      - passed
-     - 189
+     - 176
      - 1
    * - ``imt_regs``
      - 6,002
@@ -614,7 +614,7 @@ Results
      - 833.0
      - yes
      - missed
-     - 48
+     - 46
      - 1
    * - ``imt_tx``
      - 21,313
@@ -627,7 +627,7 @@ Results
      - 2,952.4
      - yes
      - missed
-     - 67
+     - 66
      - 7
    * - ``imt_iter_ctl``
      - 24,561
@@ -640,8 +640,8 @@ Results
      - 3,108.7
      - yes
      - missed
-     - 64
-     - 13
+     - 71
+     - 14
    * - ``imt_llr_cond``
      - 33,384
      - 0
@@ -653,7 +653,7 @@ Results
      - 4,149.6
      - yes
      - missed
-     - 76
+     - 85
      - 16
    * - ``imt_blk_bank``
      - 58,630
@@ -666,7 +666,7 @@ Results
      - 8,154.1
      - yes
      - missed
-     - 110
+     - 107
      - 8
    * - ``imt_siso_lane``
      - 160,392
@@ -679,8 +679,8 @@ Results
      - 20,379.1
      - yes
      - passed
-     - 288
-     - 61
+     - 231
+     - 37
    * - ``imt_rx_framer``
      - 75,000
      - 0
@@ -692,8 +692,8 @@ Results
      - 10,071.6
      - yes
      - missed
-     - 150
-     - 44
+     - 128
+     - 37
    * - ``imt_out``
      - 16,678
      - 0
@@ -705,7 +705,7 @@ Results
      - 2,116.1
      - yes
      - passed
-     - 54
+     - 51
      - 3
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
@@ -783,37 +783,15 @@ places and routes the new buffers, and passes with +7.8 ps at BC. The flow
 inserted 1,494 hold buffers after the clock tree and 1,962 after global
 routing, and the second repair 761 more.
 
-The rows were measured by the four calls below, on 3 threads
-(``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
-are upper bounds. Each call printed its table with ``scripts/pnr_report.py``
-as its last step, and the times include synthesis and the proofs. The
-constraints of commit 862c662 differ from those of the later commits only at
-the APB ports, which only ``imt_regs`` has, and the RTL of every unit but
-the framer and the output unit is the same in all four commits.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Call
-     - Commit
-     - Rows
-     - Wall time
-   * - ``make pnr PNR_UNITS="imt_ram_sp imt_blk_ibuf imt_regs imt_tx imt_iter_ctl imt_llr_cond imt_blk_bank imt_siso_lane"``
-     - 862c662
-     - The six units other than ``imt_regs`` and ``imt_blk_ibuf``
-     - 17 min 20 s
-   * - ``make pnr PNR_UNITS="imt_blk_ibuf imt_regs"``
-     - 78c90f4
-     - ``imt_regs``
-     - 6 min 42 s
-   * - ``make pnr PNR_UNITS="imt_rx_framer imt_out"``
-     - 0beeeed
-     - ``imt_rx_framer`` and ``imt_out``
-     - 4 min 30 s
-   * - ``make pnr PNR_UNITS="imt_blk_ibuf"``
-     - d3dada9
-     - ``imt_blk_ibuf``
-     - 3 min 12 s
+The rows were measured by one call of ``make pnr`` on commit 90db8ef, which
+laid out all ten units in 20 min 3 s on 3 threads (``NUM_CORES=3
+SYNTH_THREADS=3``) of a shared 8-core machine, so the times are upper bounds.
+It printed the table with ``scripts/pnr_report.py`` as its last step and
+exited with an error because six units miss. The earlier calls of the units
+one at a time, on commits 862c662 (the registers with 70% on both ends of
+the APB response), 78c90f4 (the input buffer with the 15 ps margin), 0beeeed
+and d3dada9, had given the same figures for every unit whose constraints and
+RTL were the same.
 
 Hold repair added buffers in every unit with registers, most of them in the
 input buffer and the SISO lane (2,831 after the clock tree and 1,641 after
