@@ -79,8 +79,16 @@ set connection_budgets {
    "the delay line registers dl_* drive the ports with no logic after them"}
   {imt_llr_cond  input  {frm_*} 0.34
    "driven straight from the delay line registers dl_* of the framer"}
+  {imt_llr_cond  output {cnd_eob cnd_blk_*} 0.80
+   "output registers of the conditioner with no logic after them"}
+  {imt_siso_lane output {lane_out_dec*} 0.80
+   "lane_out_dec drives the port with no logic after it"}
   {imt_iter_ctl  input  {siso_out_valid siso_out_ctx siso_out_col siso_out_group* siso_out_pass*} 0.34
    "driven straight from siso_valid and siso_tag_pipe of imt_siso"}
+  {imt_iter_ctl  input  {siso_out_dec*} 0.34
+   "driven straight from lane_out_dec of the SISO lanes"}
+  {imt_iter_ctl  input  {frm_sob cnd_eob cnd_blk_*} 0.34
+   "driven straight from dl_sob of the framer and the output registers of the conditioner"}
   {imt_rx_framer output {rx_lock} 0.80
    "rx_lock of the quality module drives the port with no logic after it"}
   {imt_tx        output {st_tx_in_step} 0.80
