@@ -55,9 +55,10 @@ every unit alone, because it finds the clock and the data ports by name.
    * - Clock ``clk``
      - 2,500 ps, setup uncertainty 50 ps, hold uncertainty 20 ps
    * - Input delay, every port but ``clk``
-     - 1,750 ps maximum (70% of the period), 50 ps minimum
+     - 1,750 ps maximum (70% of the period) unless a connection budget
+       applies, 50 ps minimum
    * - Output delay, every output
-     - 1,750 ps maximum, -50 ps minimum
+     - 1,750 ps maximum unless a connection budget applies, -50 ps minimum
    * - Maximum delay of ``psel``, ``penable``, ``pwrite``, ``pready``,
        ``pslverr`` and ``prdata``
      - 875 ps (35% of the period)
@@ -69,13 +70,21 @@ every unit alone, because it finds the clock and the data ports by name.
      - 2 fF
 
 A path between two units runs through the driver's output, the wire and the
-receiver's input. Each unit sees 70% of the period as external delay, so its
-own part of a port path keeps 30% less the setup uncertainty, which is
-700 ps. The assembled path pays the uncertainty once, so the wire between two
-units keeps 1,050 ps. An output must hold its old value until 70 ps after the
-reference edge (the 50 ps of the minimum delay plus the hold uncertainty),
-while an input assumes 50 ps, so the minimum delays compose with 20 ps to
-spare for skew between the reference registers of the two units.
+receiver's input. A unit alone sees the rest of that path as the external
+delay of its port, so it keeps the period less that delay and the setup
+uncertainty. The assembled path pays the uncertainty once, so a connection
+fits in one period when
+
+.. code-block:: text
+
+    output delay of the driver + input delay of the receiver >= 2,450 ps + wire
+
+By default every port gets 70% of the period (1,750 ps), so each side keeps
+700 ps and the wire 1,050 ps. An output must hold its old value until 70 ps
+after the reference edge (the 50 ps of the minimum delay plus the hold
+uncertainty), while an input assumes 50 ps, so the minimum delays compose
+with 20 ps to spare for skew between the reference registers of the two
+units.
 
 The APB master launches ``psel``, ``penable`` and ``pwrite`` and samples
 ``pready``, ``pslverr`` and ``prdata`` in the same cycle, and the registers
@@ -99,23 +108,133 @@ therefore also pays the early-to-late spread of the shared part of the tree
 (about 12 ps at WC in the iteration controller), and any skew between the
 reference register and the endpoint.
 
-The uniform budget cannot time two kinds of port paths, and you must read the
-layout results with this in mind:
+Connection budgets
+~~~~~~~~~~~~~~~~~~
 
-* A combinational path from an input to an output of a unit is charged the
-  external delay at both ends and keeps 2,500 - 1,750 - 1,750 - 50 = -1,050 ps
-  whatever its own delay. Besides the APB response, such paths are the
-  combinational read of a working-block bank, the reset and status inputs
-  that the registers pass to ``prdata``, and the reset and payload inputs that
-  the transmitter passes to its ready and event outputs.
-* A port whose other side is a register with no logic behind it leaves that
-  side clock-to-Q and a buffer, but the budget still gives this side only
-  700 ps. The iteration controller and the conditioner take more than that
-  from inputs that ``imt_siso`` and the framer drive straight from registers.
+The default cannot time two kinds of connection. Where the driver is a
+register with no logic after it, that side needs only clock-to-Q and a
+buffer, while some receivers need more than 700 ps. A path from an input of a
+unit straight to one of its outputs is charged 70% at both ends and keeps
+-1,050 ps whatever its own delay. These connections take the maximum delays
+of the table ``connection_budgets`` in ``syn/imt_top.sdc``, one row for each
+group of ports with the unit, the share of the period and the reason. A row
+applies only where its unit is the design, so the ports of ``imt_top``, some
+of which share their names with ports of ``imt_tx``, keep the default. The
+minimum delays do not change and still compose as above.
 
-Per-port budgets taken from the timing of the full design would time both
-kinds, and they have not been built. The full design's synthesis
-(``make synth``) times every such path whole.
+The output of a bare register takes 80% (2,000 ps), which leaves it 450 ps,
+and its receiver takes 34% (850 ps), which leaves the receiver 1,600 ps. The
+wire keeps 2,000 + 850 - 2,450 = 400 ps. A receiver of the same net that keeps
+the default leaves the wire 1,300 ps.
+
+.. list-table:: Connections from bare registers
+   :header-rows: 1
+
+   * - Net
+     - Driving register
+     - Output delay (ps)
+     - Receiver
+     - Input delay (ps)
+     - Wire (ps)
+   * - ``cfg_align``
+     - ``align_q`` of ``imt_regs``
+     - 2,000
+     - ``imt_rx_framer``
+     - 850
+     - 400
+   * - ``frm_*``
+     - The delay line ``dl_*`` of the framer
+     - 2,000
+     - ``imt_llr_cond``, and ``imt_iter_ctl`` for ``frm_sob``
+     - 850
+     - 400
+   * - ``cnd_eob``, ``cnd_blk_*``
+     - Output registers of ``imt_llr_cond``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``siso_out_valid``, ``_ctx``, ``_col``, ``_group``, ``_pass``
+     - ``siso_valid`` and ``siso_tag_pipe`` of ``imt_siso``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``siso_out_dec``
+     - ``lane_out_dec`` of every ``imt_siso_lane``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``rx_lock``
+     - ``rx_lock`` of the framer's quality module
+     - 2,000
+     - ``st_rx_lock`` of ``imt_regs``
+     - 1,200
+     - 750
+   * - ``st_tx_in_step``
+     - ``tx_step_q`` of ``imt_tx`` through one compare
+     - 2,000
+     - ``imt_regs``
+     - 1,200
+     - 750
+
+``cfg_align`` also reaches ``imt_iter_ctl`` and ``imt_tx``, which keep the
+default 1,750 ps, and ``rx_lock`` also leaves ``imt_top`` at 70%, which leaves
+the wire 250 ps. The tag pipeline sits in ``imt_siso`` outside the lanes, so
+no unit run checks its side of the budget.
+
+A path through a unit takes the part of its chain that the units on either
+side leave. Every chain below starts at a register or at an input of
+``imt_top`` and ends at a register or an output of ``imt_top``, and its shares
+add up to exactly 2,450 ps.
+
+.. list-table:: Chains through a unit
+   :header-rows: 1
+
+   * - Chain
+     - Before the unit (ps)
+     - Through the unit (ps)
+     - After the unit (ps)
+   * - Reset and status to the APB read (``imt_regs``, ``rst_n``,
+       ``st_rx_lock`` and ``st_tx_in_step`` to ``prdata``, ``pready`` and
+       ``pslverr``)
+     - 1,200: the reset synchronizer of ``imt_top``, ``rx_lock`` of the
+       framer or ``tx_step_q`` of the transmitter, and the wire
+     - 375
+     - 875: the APB master
+   * - Transmit ready (``imt_tx``, ``rst_n`` to ``tx_in_ready`` and
+       ``tx_in_eob``)
+     - 400: the transmit reset synchronizer of ``imt_top`` and the wire
+     - 300
+     - 1,750: the outputs of ``imt_top``
+   * - Transmit events (``imt_tx``, ``tx_in_valid`` and ``tx_in_sob`` to
+       ``ev_tx_*``)
+     - 1,750: the inputs of ``imt_top``
+     - 300
+     - 400: 150 of wire and 250 in ``imt_regs``, which takes ``ev_tx_*`` at
+       88% and captures them in ``inc_q`` and ``irq_status_q`` behind one gate
+   * - Working-block read (``imt_blk_bank``, ``bank_rd_entry`` to
+       ``bank_rd_c`` and ``bank_rd_r``)
+     - 1,000: ``wb_rd_*`` of the iteration controller, the entry logic of
+       ``imt_blk_work`` and the wire
+     - 550
+     - 900: the context select, the rotator, the wire and the input stage of
+       a SISO lane
+   * - Readout (``imt_blk_bank``, ``bank_ro_entry`` and ``bank_ro_pair`` to
+       ``bank_ro_dec`` and ``bank_ro_h``)
+     - 1,000: the read request of ``imt_out``, the glue and the wire
+     - 550
+     - 900: the glue, the wire and ``imt_out``
+
+The bank's 550 ps covers the 472 ps of its read multiplexer and the port
+buffers. In the working-block read the iteration controller and the SISO lane
+each keep the 700 ps of the default in their own runs, which leaves 300 ps for
+the entry logic and wire and 200 ps for the context select, the rotator and
+the wire. That glue lies outside every unit run. The full design's synthesis
+(``make synth``) times the chain whole, and in the layout estimate of run 11
+the path from the slot counter of the iteration controller through a bank
+into a SISO lane (``u_siso.g_lane[3].u_lane.lane_rel_s1``) keeps +43.7 ps.
 
 Timing exceptions
 -----------------
@@ -577,6 +696,7 @@ Results
      - Result
      - Layout (s)
      - Proof (s)
+     - Commit
    * - ``imt_ram_sp``
      - 1,114
      - 1
@@ -590,6 +710,7 @@ Results
      - passed
      - 46
      - 1
+     - 90db8ef
    * - ``imt_blk_ibuf``
      - 11,798
      - 10
@@ -603,97 +724,105 @@ Results
      - passed
      - 176
      - 1
+     - 90db8ef
    * - ``imt_regs``
-     - 6,002
+     - 5,961
      - 0
      - 0
-     - -335.4
-     - 19.0
-     - -258.9
-     - 9.3
-     - 833.0
-     - yes
-     - missed
-     - 46
-     - 1
-   * - ``imt_tx``
-     - 21,313
-     - 0
-     - 0
-     - -1,189.8
-     - 39.2
-     - -1,120.4
-     - 9.4
-     - 2,952.4
-     - yes
-     - missed
-     - 66
-     - 7
-   * - ``imt_iter_ctl``
-     - 24,561
-     - 0
-     - 0
-     - -351.3
-     - 17.7
-     - 172.5
-     - 13.1
-     - 3,108.7
-     - yes
-     - missed
-     - 71
-     - 14
-   * - ``imt_llr_cond``
-     - 33,384
-     - 0
-     - 0
-     - -108.5
-     - 9.1
-     - 300.7
-     - 5.2
-     - 4,149.6
-     - yes
-     - missed
-     - 85
-     - 16
-   * - ``imt_blk_bank``
-     - 58,630
-     - 0
-     - 0
-     - -1,545.1
-     - 51.0
-     - -1,316.8
-     - 2.6
-     - 8,154.1
-     - yes
-     - missed
-     - 107
-     - 8
-   * - ``imt_siso_lane``
-     - 160,392
-     - 0
-     - 0
-     - 247.3
-     - 28.1
-     - 467.6
-     - 7.3
-     - 20,379.1
+     - 160.0
+     - 18.2
+     - 207.0
+     - 10.7
+     - 825.2
      - yes
      - passed
-     - 231
-     - 37
-   * - ``imt_rx_framer``
-     - 75,000
+     - 49
+     - 2
+     - 242f40a
+   * - ``imt_tx``
+     - 21,139
      - 0
      - 0
-     - -218.0
-     - 5.0
-     - 226.8
-     - 4.3
-     - 10,071.6
+     - 146.3
+     - 34.9
+     - 222.2
+     - 8.2
+     - 2,941.7
      - yes
-     - missed
-     - 128
-     - 37
+     - passed
+     - 82
+     - 10
+     - 242f40a
+   * - ``imt_iter_ctl``
+     - 22,896
+     - 0
+     - 0
+     - 126.2
+     - 20.1
+     - 420.3
+     - 14.0
+     - 2,802.7
+     - yes
+     - passed
+     - 82
+     - 13
+     - dbf3109
+   * - ``imt_llr_cond``
+     - 33,816
+     - 0
+     - 0
+     - 32.7
+     - 11.0
+     - 334.8
+     - 4.9
+     - 4,175.9
+     - yes
+     - passed
+     - 91
+     - 16
+     - dbf3109
+   * - ``imt_blk_bank``
+     - 55,005
+     - 0
+     - 0
+     - 47.5
+     - 51.2
+     - 281.4
+     - 6.7
+     - 7,691.3
+     - yes
+     - passed
+     - 164
+     - 11
+     - 242f40a
+   * - ``imt_siso_lane``
+     - 158,573
+     - 0
+     - 0
+     - 214.1
+     - 26.3
+     - 338.4
+     - 11.1
+     - 20,284.6
+     - yes
+     - passed
+     - 276
+     - 39
+     - dbf3109
+   * - ``imt_rx_framer``
+     - 70,003
+     - 0
+     - 0
+     - 232.8
+     - 18.8
+     - 346.7
+     - 4.5
+     - 9,325.0
+     - yes
+     - passed
+     - 155
+     - 53
+     - 242f40a
    * - ``imt_out``
      - 16,678
      - 0
@@ -707,99 +836,126 @@ Results
      - passed
      - 51
      - 3
+     - 90db8ef
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. Four of the ten units pass, and
-six miss setup, as the next table shows. Every routed netlist was
-proved equal to its RTL, every net was routed and the router left no
-violation in any unit.
+proof that of the routed-netlist proof. All ten units pass. Every routed
+netlist was proved equal to its RTL, every net was routed and the router left
+no violation in any unit.
 
-.. list-table:: Failing paths of the unit layouts
+The rows come from three calls of ``make pnr``, all on 3 threads
+(``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
+are upper bounds. The RTL is the same on all three commits, and a unit's
+constraints changed between them only where the table below says so.
+
+.. list-table:: Calls of ``make pnr``
+   :header-rows: 1
+
+   * - Commit
+     - ``PNR_UNITS``
+     - Time
+     - Outcome
+   * - 90db8ef
+     - all ten
+     - 20 min 3 s
+     - Four units pass. The other six miss setup on port paths under the
+       uniform 70% budget.
+   * - 242f40a
+     - ``imt_regs imt_tx imt_iter_ctl imt_llr_cond imt_blk_bank
+       imt_rx_framer``
+     - 14 min 0 s
+     - Five pass. ``imt_iter_ctl`` misses WC setup by 65.0 ps over 17
+       endpoints, from ``siso_out_dec`` through the early termination
+       monitor to ``siso_in_alpha`` and ``siso_in_beta``.
+   * - dbf3109
+     - ``imt_iter_ctl imt_llr_cond imt_siso_lane``
+     - 9 min 15 s
+     - All three pass, and the call exits without an error.
+
+Commit 242f40a brought the connection budgets, and dbf3109 added the rows of
+``siso_out_dec``, ``cnd_eob``, ``cnd_blk_*`` and ``frm_sob``, which changed
+the constraints of the iteration controller, the conditioner and the SISO
+lane. In the run on 242f40a the conditioner passed with +29.0 ps at WC. The
+units of 90db8ef keep their figures, because neither their RTL nor their
+constraints changed.
+
+.. list-table:: The six units that missed under the uniform budget
    :header-rows: 1
 
    * - Unit
-     - Worst failing path
-     - Other side in ``imt_top``
-     - Use of each side
-   * - ``imt_regs``, WC and BC setup, 34 endpoints
-     - ``rst_n`` to ``prdata[30]``, -335.4 ps, and the status inputs (``st_rx_lock``, ``st_tx_in_step``) to ``prdata``
-     - The reset synchronizer of ``imt_top``, the framer and the transmitter on one side, the APB master on the other
-     - 147 ps of logic from ``rst_n`` to ``prdata``, a combinational path through the unit
-   * - ``imt_tx``, WC and BC setup, 5 endpoints
-     - ``tx_in_sob`` to ``ev_tx_sync_err``, -1,189.8 ps, and ``tx_in_valid`` and ``rst_n`` to ``ev_tx_underrun``, ``ev_tx_block``, ``tx_in_ready`` and ``tx_in_eob``
-     - Inputs of ``imt_top`` and the reset synchronizer on one side, the counters of ``imt_regs`` and outputs of ``imt_top`` on the other
-     - 122 ps of logic from ``tx_in_sob`` to ``ev_tx_sync_err``, a combinational path through the unit
-   * - ``imt_iter_ctl``, WC setup, 126 endpoints
-     - ``siso_out_group[2]`` through the early termination monitor to ``siso_in_alpha[1]``, -351.3 ps
-     - The last stage of the tag pipeline of ``imt_siso`` (``siso_tag_pipe[16]``), with no logic after it
-     - 1,009 ps from the port to the register, against 700 ps
-   * - ``imt_llr_cond``, WC setup, 640 endpoints
-     - ``frm_llr[766]`` through the requantization to ``cnd_mag_c1[613]``, -108.5 ps
-     - The delay line of the framer (``dl_llr``), with no logic after it
-     - 777 ps from the port to the register
-   * - ``imt_blk_bank``, WC and BC setup, 736 endpoints
-     - ``bank_rd_entry[1]`` through the read multiplexer to ``bank_rd_c[45]``, -1,545.1 ps, and every other read data output
-     - The entry logic of ``imt_blk_work`` on one side, its context select and the rotator on the other
-     - 472 ps from the entry to the read data, a combinational path through the unit
-   * - ``imt_rx_framer``, WC setup, 1,600 endpoints
-     - ``cfg_align[52]`` through the offset search to ``u_search.srch_hi_s2[364]``, -218.0 ps, and the same to ``srch_lo_s2``
-     - The ALIGN register of ``imt_regs`` (``align_q``), with no logic after it
-     - 888 ps from the port to the register
+     - WC setup on 90db8ef (ps)
+     - Worst path then
+     - WC setup now (ps)
+     - Worst setup path now
+   * - ``imt_regs``
+     - -335.4
+     - ``rst_n`` to ``prdata[30]``
+     - +160.0
+     - To ``prdata[6]``
+   * - ``imt_tx``
+     - -1,189.8
+     - ``tx_in_sob`` to ``ev_tx_sync_err``
+     - +146.3
+     - To ``ev_tx_sync_err``
+   * - ``imt_iter_ctl``
+     - -351.3
+     - ``siso_out_group[2]`` to ``siso_in_alpha[1]``
+     - +126.2
+     - To ``siso_in_beta[1]``
+   * - ``imt_llr_cond``
+     - -108.5
+     - ``frm_llr[766]`` to ``cnd_mag_c1[613]``
+     - +32.7
+     - To ``cnd_mag_c1[346]``
+   * - ``imt_blk_bank``
+     - -1,545.1
+     - ``bank_rd_entry[1]`` to ``bank_rd_c[45]``
+     - +47.5
+     - To ``bank_rd_r[261]``
+   * - ``imt_rx_framer``
+     - -218.0
+     - ``cfg_align[52]`` to ``u_search.srch_hi_s2[364]``
+     - +232.8
+     - To ``frm_llr[121]``
 
-All six misses are port paths of the two kinds that the uniform budget
-cannot time (section "Constraints"). In the iteration controller, the
-conditioner and the framer, the other side is a register with no logic after
-it, so in the full design the path has the period less that register's
-clock-to-Q and the wire. The failing paths of the registers, the transmitter
-and the bank pass through the unit from input to output. No RTL fix of these
-paths is local. Every one of them starts at an input and ends at the first
-register or at an output, so a register in the path would change the cycle
-in which the unit responds, and the design is released. The full design's
-synthesis (run 10) times all of them whole with positive slack, and the
-estimate gives the path from the tag pipeline into the iteration controller
-+170.1 ps and the path from the slot counter through a bank into a SISO lane
-+176.8 ps.
+The SISO lane was laid out again because its decision outputs
+(``lane_out_dec``) now take 80%, and it passes with +214.1 ps at WC on one of
+them, against +247.3 ps under the default. The bank keeps the smallest margin
+of the units with a pass-through path, because its share
+of the working-block read (550 ps) is only 78 ps above its read multiplexer
+alone. The input buffer took three runs before the first call. With the
+composed minimum delays, the data inputs (``asm_wr_data``, driven straight
+from registers of ``imt_blk_asm``) reach the data pins of the macros, which
+need 50 ps of hold, and the clock pin of a macro arrives about 26 ps after
+the reference register at BC. The first run ended 9.3 ps short at BC on 6
+endpoints, because hold repair stopped at its buffer limit. With repair aimed
+15 ps past zero (``HOLD_SLACK_MARGIN``) it stopped there again and left 190
+endpoints up to 13.7 ps short, so that setting was dropped. The unit now
+repairs hold a second time after global routing with a higher buffer limit
+and a 10 ps margin (``syn/pnr/imt_blk_ibuf_hold.tcl``, run as
+``POST_GLOBAL_ROUTE_TCL``), places and routes the new buffers, and passes
+with +7.8 ps at BC.
 
-The APB response of the registers kept -1,240.9 ps at WC in the first run,
-with 70% on both ends of ``psel`` to ``prdata``, and the split of that period
-took it to -335.4 ps. For the five other units the second attempt would be
-per-port budgets, which have not been built. The framer was also laid out on
-the RTL before the merge of its quality-drop change, where it missed setup
-by 208.1 ps at WC over 1,690 endpoints on the same path from ``cfg_align``.
+What no unit run covers
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The input buffer took three runs. With the composed minimum delays, the data
-inputs (``asm_wr_data``, driven straight from registers of ``imt_blk_asm``)
-reach the data pins of the macros, which need 50 ps of hold, and the clock
-pin of a macro arrives about 26 ps after the reference register at BC. The
-first run ended 9.3 ps short at BC on 6 endpoints, because hold repair
-stopped at its buffer limit. With repair aimed 15 ps past zero
-(``HOLD_SLACK_MARGIN``) it stopped there again and left 190 endpoints up to
-13.7 ps short, so that setting was dropped. The unit now repairs hold a
-second time after global routing with a higher buffer limit and a 10 ps
-margin (``syn/pnr/imt_blk_ibuf_hold.tcl``, run as ``POST_GLOBAL_ROUTE_TCL``),
-places and routes the new buffers, and passes with +7.8 ps at BC. The flow
-inserted 1,494 hold buffers after the clock tree and 1,962 after global
-routing, and the second repair 761 more.
+The unit runs check each unit against its own side of the budgets. They do
+not check the following, which only the full design's synthesis
+(``make synth``) times here:
 
-The rows were measured by one call of ``make pnr`` on commit 90db8ef, which
-laid out all ten units in 20 min 3 s on 3 threads (``NUM_CORES=3
-SYNTH_THREADS=3``) of a shared 8-core machine, so the times are upper bounds.
-It printed the table with ``scripts/pnr_report.py`` as its last step and
-exited with an error because six units miss. The earlier calls of the units
-one at a time, on commits 862c662 (the registers with 70% on both ends of
-the APB response), 78c90f4 (the input buffer with the 15 ps margin), 0beeeed
-and d3dada9, had given the same figures for every unit whose constraints and
-RTL were the same.
-
-Hold repair added buffers in every unit with registers, most of them in the
-input buffer and the SISO lane (2,831 after the clock tree and 1,641 after
-global routing).
-
-The logic that no unit covers (the row assembler, the working-block glue and
-its context select, the rotator, the SISO tag pipeline and the glue of
-``imt_top``) is timed only by the full design's synthesis here.
+* The logic outside every unit: the row assembler, the working-block glue
+  with its entry logic and context select, the rotator, the SISO tag pipeline
+  and the reset synchronizers and glue of ``imt_top``.
+* The other side of some budgets. The tag pipeline of ``imt_siso`` must drive
+  ``siso_out_valid`` to ``siso_out_pass`` within 450 ps, the reset
+  synchronizers must deliver ``rst_n`` of the registers within 1,200 ps and
+  ``rst_n`` of the transmitter within 400 ps, and the glue of the
+  working-block read must fit in 300 ps before the bank and 200 ps after it.
+* The wire shares. No run of the whole chip measures a wire between two
+  units, so the 150 ps of the transmit events and the 400 ps of the bare
+  register connections are assumptions.
 
 The reference of the transmitter's RTL holds a constant x, so its proof lets
 the netlist take any value where the RTL is unknown. The other proofs treat
