@@ -55,9 +55,13 @@ every unit alone, because it finds the clock and the data ports by name.
    * - Clock ``clk``
      - 2,500 ps, setup uncertainty 50 ps, hold uncertainty 20 ps
    * - Input delay, every port but ``clk``
-     - 750 ps maximum, 50 ps minimum
+     - 1,750 ps maximum (70% of the period) unless a connection budget
+       applies, 50 ps minimum
    * - Output delay, every output
-     - 750 ps maximum, -25 ps minimum
+     - 1,750 ps maximum unless a connection budget applies, -50 ps minimum
+   * - Maximum delay of ``psel``, ``penable``, ``pwrite``, ``pready``,
+       ``pslverr`` and ``prdata``
+     - 875 ps (35% of the period)
    * - Port reference
      - The clock pin of the first register of the unit, by name
    * - Input drive
@@ -65,22 +69,172 @@ every unit alone, because it finds the clock and the data ports by name.
    * - Output load
      - 2 fF
 
-The port budget gives each side of a port 30% of the period and leaves the
-rest to the wire between two blocks. Inside a unit the same budget applies to
-ports that the full design drives straight from a register, so a unit run is
-pessimistic at its ports. Failing paths that start or end at a unit port are
-therefore judged in the full design.
+A path between two units runs through the driver's output, the wire and the
+receiver's input. A unit alone sees the rest of that path as the external
+delay of its port, so it keeps the period less that delay and the setup
+uncertainty. The assembled path pays the uncertainty once, so a connection
+fits in one period when
+
+.. code-block:: text
+
+    output delay of the driver + input delay of the receiver >= 2,450 ps + wire
+
+By default every port gets 70% of the period (1,750 ps), so each side keeps
+700 ps and the wire 1,050 ps. An output must hold its old value until 70 ps
+after the reference edge (the 50 ps of the minimum delay plus the hold
+uncertainty), while an input assumes 50 ps, so the minimum delays compose
+with 20 ps to spare for skew between the reference registers of the two
+units.
+
+The APB master launches ``psel``, ``penable`` and ``pwrite`` and samples
+``pready``, ``pslverr`` and ``prdata`` in the same cycle, and the registers
+answer through logic alone. At 70% on both ends that response would keep
+-1,050 ps, so these six ports take 35% each, and the response keeps the same
+700 ps as any other unit side.
 
 The port delays count from the clock at a register clock pin of the unit
 (``-reference_pin``), not from the ``clk`` port. In the full design every
 data port of a unit is driven or captured by a register of a neighbouring
 unit on the same clock tree, so its data launches one insertion delay after
 the clock edge at the port. Counted from the ``clk`` port, an input would
-launch a whole tree early. In the input buffer that showed as 2,150 hold
-violations between the data inputs and the macro data pins, because hold
-repair padded every input path by the insertion delay and stopped at its
-buffer limit. Before the clock tree is built the reference pin is ideal, like
-the port, so synthesis sees the same constraints as before.
+launch a whole tree early, and in the input buffer hold repair then padded
+every input path by the insertion delay and stopped at its buffer limit.
+Before the clock tree is built the reference pin is ideal, like the port, so
+synthesis sees the same constraints as before. After the tree is built, the
+timer launches a port path at the late clock arrival at the reference pin
+and captures it at the early arrival at the endpoint, and it removes no
+common-path pessimism between the two. Every port path of a unit run
+therefore also pays the early-to-late spread of the shared part of the tree
+(about 12 ps at WC in the iteration controller), and any skew between the
+reference register and the endpoint.
+
+Connection budgets
+~~~~~~~~~~~~~~~~~~
+
+The default cannot time two kinds of connection. Where the driver is a
+register with no logic after it, that side needs only clock-to-Q and a
+buffer, while some receivers need more than 700 ps. A path from an input of a
+unit straight to one of its outputs is charged 70% at both ends and keeps
+-1,050 ps whatever its own delay. These connections take the maximum delays
+of the table ``connection_budgets`` in ``syn/imt_top.sdc``, one row for each
+group of ports with the unit, the share of the period and the reason. A row
+applies only where its unit is the design, so the ports of ``imt_top``, some
+of which share their names with ports of ``imt_tx``, keep the default. The
+minimum delays do not change and still compose as above.
+
+The output of a bare register takes 80% (2,000 ps), which leaves it 450 ps,
+and its receiver takes 34% (850 ps), which leaves the receiver 1,600 ps. The
+wire keeps 2,000 + 850 - 2,450 = 400 ps. A receiver of the same net that keeps
+the default leaves the wire 1,300 ps.
+
+.. list-table:: Connections from bare registers
+   :header-rows: 1
+
+   * - Net
+     - Driving register
+     - Output delay (ps)
+     - Receiver
+     - Input delay (ps)
+     - Wire (ps)
+   * - ``cfg_align``
+     - ``align_q`` of ``imt_regs``
+     - 2,000
+     - ``imt_rx_framer``
+     - 850
+     - 400
+   * - ``frm_*``
+     - The delay line ``dl_*`` of the framer
+     - 2,000
+     - ``imt_llr_cond``, and ``imt_iter_ctl`` for ``frm_sob``
+     - 850
+     - 400
+   * - ``cnd_eob``, ``cnd_blk_*``
+     - Output registers of ``imt_llr_cond``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``siso_out_valid``, ``_ctx``, ``_col``, ``_group``, ``_pass``
+     - ``siso_valid`` and ``siso_tag_pipe`` of ``imt_siso``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``siso_out_dec``
+     - ``lane_out_dec`` of every ``imt_siso_lane``
+     - 2,000
+     - ``imt_iter_ctl``
+     - 850
+     - 400
+   * - ``rx_lock``
+     - ``rx_lock`` of the framer's quality module
+     - 2,000
+     - ``st_rx_lock`` of ``imt_regs``
+     - 1,200
+     - 750
+   * - ``st_tx_in_step``
+     - ``tx_step_q`` of ``imt_tx`` through one compare
+     - 2,000
+     - ``imt_regs``
+     - 1,200
+     - 750
+
+``cfg_align`` also reaches ``imt_iter_ctl`` and ``imt_tx``, which keep the
+default 1,750 ps, and ``rx_lock`` also leaves ``imt_top`` at 70%, which leaves
+the wire 250 ps. The tag pipeline sits in ``imt_siso`` outside the lanes, so
+no unit run checks its side of the budget.
+
+A path through a unit takes the part of its chain that the units on either
+side leave. Every chain below starts at a register or at an input of
+``imt_top`` and ends at a register or an output of ``imt_top``, and its shares
+add up to exactly 2,450 ps.
+
+.. list-table:: Chains through a unit
+   :header-rows: 1
+
+   * - Chain
+     - Before the unit (ps)
+     - Through the unit (ps)
+     - After the unit (ps)
+   * - Reset and status to the APB read (``imt_regs``, ``rst_n``,
+       ``st_rx_lock`` and ``st_tx_in_step`` to ``prdata``, ``pready`` and
+       ``pslverr``)
+     - 1,200: the reset synchronizer of ``imt_top``, ``rx_lock`` of the
+       framer or ``tx_step_q`` of the transmitter, and the wire
+     - 375
+     - 875: the APB master
+   * - Transmit ready (``imt_tx``, ``rst_n`` to ``tx_in_ready`` and
+       ``tx_in_eob``)
+     - 400: the transmit reset synchronizer of ``imt_top`` and the wire
+     - 300
+     - 1,750: the outputs of ``imt_top``
+   * - Transmit events (``imt_tx``, ``tx_in_valid`` and ``tx_in_sob`` to
+       ``ev_tx_*``)
+     - 1,750: the inputs of ``imt_top``
+     - 300
+     - 400: 150 of wire and 250 in ``imt_regs``, which takes ``ev_tx_*`` at
+       88% and captures them in ``inc_q`` and ``irq_status_q`` behind one gate
+   * - Working-block read (``imt_blk_bank``, ``bank_rd_entry`` to
+       ``bank_rd_c`` and ``bank_rd_r``)
+     - 1,000: ``wb_rd_*`` of the iteration controller, the entry logic of
+       ``imt_blk_work`` and the wire
+     - 550
+     - 900: the context select, the rotator, the wire and the input stage of
+       a SISO lane
+   * - Readout (``imt_blk_bank``, ``bank_ro_entry`` and ``bank_ro_pair`` to
+       ``bank_ro_dec`` and ``bank_ro_h``)
+     - 1,000: the read request of ``imt_out``, the glue and the wire
+     - 550
+     - 900: the glue, the wire and ``imt_out``
+
+The bank's 550 ps covers the 472 ps of its read multiplexer and the port
+buffers. In the working-block read the iteration controller and the SISO lane
+each keep the 700 ps of the default in their own runs, which leaves 300 ps for
+the entry logic and wire and 200 ps for the context select, the rotator and
+the wire. That glue lies outside every unit run. The full design's synthesis
+(``make synth``) times the chain whole, and in the layout estimate of run 11
+the path from the slot counter of the iteration controller through a bank
+into a SISO lane (``u_siso.g_lane[3].u_lane.lane_rel_s1``) keeps +43.7 ps.
 
 Timing exceptions
 -----------------
@@ -104,8 +258,9 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized nine times with ``make synth``, the first
-two on 8 threads and the last seven on 4, 4, 6, 4, 4, 4 and 4 threads, and
+The full design was synthesized eleven times with ``make synth``, the first
+two on 8 threads, the next seven on 4, 4, 6, 4, 4, 4 and 4 threads and runs
+10 and 11 on 3, and
 every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
 machine was running other jobs during these runs, at a load of 30 to 60 on 8
 cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
@@ -125,6 +280,8 @@ the RTL, never by relaxing the clock.
      - Run 7
      - Run 8
      - Run 9 (release)
+     - Run 10
+     - Run 11
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -135,6 +292,8 @@ the RTL, never by relaxing the clock.
      - +154.1
      - +267.2
      - +53.6
+     - +161.8
+     - -23.5
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
@@ -145,6 +304,8 @@ the RTL, never by relaxing the clock.
      - 0
      - 0
      - 0
+     - 0
+     - -317.2 over 44 endpoints
    * - Layout estimate (ps)
      - -91
      - +5
@@ -155,6 +316,8 @@ the RTL, never by relaxing the clock.
      - +2
      - +17
      - +13
+     - -60
+     - +41
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -165,6 +328,8 @@ the RTL, never by relaxing the clock.
      - 2,842,840
      - 2,843,513
      - 2,843,031
+     - 2,848,159
+     - 2,847,814
    * - Flops
      - 644,198
      - 644,589
@@ -175,7 +340,11 @@ the RTL, never by relaxing the clock.
      - 654,536
      - 654,408
      - 654,408
+     - 654,408
+     - 654,418
    * - Macros
+     - 12
+     - 12
      - 12
      - 12
      - 12
@@ -195,6 +364,8 @@ the RTL, never by relaxing the clock.
      - 431,736.6
      - 431,385.0
      - 431,261.9
+     - 431,939.3
+     - 432,216.6
    * - Runtime (s)
      - 880
      - 588
@@ -205,6 +376,8 @@ the RTL, never by relaxing the clock.
      - 316
      - 390
      - 635
+     - 288
+     - 222
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -215,6 +388,8 @@ the RTL, never by relaxing the clock.
      - 7,511
      - 7,449
      - 7,675
+     - 7,686
+     - 7,596
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -296,6 +471,46 @@ iteration controller (``u_iter_ctl.slot_cnt``) to the input register of a
 SISO lane (``u_siso.g_lane[3].u_lane.lane_y_s1``). The framer's RTL is the
 same in runs 8 and 9, so the move of its worst path from +267.2 ps to
 +53.6 ps comes from synthesis alone, as between runs 6 and 7.
+
+Run 10, on commit 753814b, has the release RTL of run 9 and the port budgets
+of section "Constraints" (70% of the period as external delay, the APB
+response at 35% on each end). It meets the clock with +161.8 ps and no
+failing endpoint, and its worst path again runs from the shadow flag of the
+lock module to its end-of-block count. Its layout estimate misses by 60 ps on
+paths from a register straight to an output of ``imt_top``: from
+``u_out.rx_out_eob`` to ``rx_out_eob`` (-59.8 ps, three inverters),
+``u_out.rx_out_status[16]`` to ``rx_out_status[16]`` (-35.0 ps) and
+``u_tx.tx_step_q[0]`` to ``tx_in_eob`` (-25.8 ps). The estimate starts each of
+these registers where it sits in an estimated clock tree (up to 400 ps after
+the edge) but counts the output delay from the clock at the port, so these
+paths do not get back the tree depth that the reference pin returns after
+layout. They have no logic to shorten. The internal paths that the unit
+layouts cannot time whole meet the estimate: from the tag pipeline of the SISO lanes to the beta register
+of the iteration controller with +170.1 ps, and from the slot counter of the
+iteration controller through a bank and the rotator into a SISO lane
+(``u_siso.g_lane[6].u_lane.lane_rel_s1``) with +176.8 ps. The APB response
+from ``psel`` to ``prdata[31]`` keeps +197.3 ps. Run 10 took 288 s on 3
+threads with a peak of 7,686 MB, on a machine at a load of 6 to 20 on 8
+cores.
+
+Run 11, on commit 0beeeed, adds the framer's change that counts a released
+block toward the quality drop only when it had a rival, and the matching
+change of the output unit. It misses the clock by 23.5 ps, with a TNS of
+-317.2 ps over 44 endpoints, all in the framer: from the shadow flag of the
+lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block lane
+(``frm_eob_lane_q``, 6 endpoints, -23.5 ps) and to the grid bound
+(``frm_grid_above_q``, 36 endpoints, -13.2 ps and less), and to two bits of
+``u_rx_framer.u_line.mark_sob_off_s4``. The path runs through 34 cells after
+its start register, with fanouts of 25, 20 and 18 on its way. Runs 7, 9 and
+10 had their worst path from the same start point and met it with +53.6 ps
+or more, and the change added logic to the lock module, where the path
+starts and ends. Its fix belongs to the framer's RTL and has not been made.
+The layout estimate of run 11 is +41 ps, set by the path from the tag pipeline of the SISO lanes to
+the beta register of the iteration controller, and the register-to-output
+paths that limited the estimate of run 10 keep +52.5 ps and more. Between
+runs 10 and 11 only the framer and the output unit changed, so the estimate
+of these paths moves by about 100 ps from synthesis alone. Run 11 took 222 s
+on 3 threads with a peak of 7,596 MB.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -404,9 +619,14 @@ Failing paths
      - ``u_rx_framer.u_lock.frm_shadow_q``
      - ``u_rx_framer.u_cand.frm_rec_above_q``, 7 endpoints
      - -71.5
+   * - Full design, run 11
+     - ``u_rx_framer.u_lock.frm_shadow_q``
+     - ``u_rx_framer.u_lock.frm_eob_lane_q`` and ``frm_grid_above_q``,
+       ``u_rx_framer.u_line.mark_sob_off_s4``, 44 endpoints
+     - -23.5
 
-Runs 5 to 8 have no failing path. The fixes are described under
-"Results".
+Runs 5 to 10 have no failing path. The fixes are described under
+"Results", and the failing path of run 11 has not been fixed.
 
 Layout
 ------
@@ -476,203 +696,270 @@ Results
      - Result
      - Layout (s)
      - Proof (s)
+     - Commit
    * - ``imt_ram_sp``
      - 1,114
      - 1
      - 0
-     - 1,427.6
-     - 60.6
-     - 1,452.9
-     - 19.9
+     - 419.0
+     - 54.9
+     - 449.4
+     - 17.5
      - 1,611.3
      - yes
      - passed
-     - 75
+     - 46
      - 1
+     - 90db8ef
    * - ``imt_blk_ibuf``
-     - 9,016
+     - 11,798
      - 10
      - 0
-     - 1,051.1
-     - 22.7
-     - 1,369.9
-     - 2.6
-     - 16,119.5
+     - 135.2
+     - 43.0
+     - 274.8
+     - 7.8
+     - 16,386.0
+     - yes
+     - passed
+     - 176
+     - 1
+     - 90db8ef
+   * - ``imt_regs``
+     - 5,961
+     - 0
+     - 0
+     - 160.0
+     - 18.2
+     - 207.0
+     - 10.7
+     - 825.2
+     - yes
+     - passed
+     - 49
+     - 2
+     - 242f40a
+   * - ``imt_tx``
+     - 21,139
+     - 0
+     - 0
+     - 146.3
+     - 34.9
+     - 222.2
+     - 8.2
+     - 2,941.7
+     - yes
+     - passed
+     - 82
+     - 10
+     - 242f40a
+   * - ``imt_iter_ctl``
+     - 22,896
+     - 0
+     - 0
+     - 126.2
+     - 20.1
+     - 420.3
+     - 14.0
+     - 2,802.7
+     - yes
+     - passed
+     - 82
+     - 13
+     - dbf3109
+   * - ``imt_llr_cond``
+     - 33,816
+     - 0
+     - 0
+     - 32.7
+     - 11.0
+     - 334.8
+     - 4.9
+     - 4,175.9
+     - yes
+     - passed
+     - 91
+     - 16
+     - dbf3109
+   * - ``imt_blk_bank``
+     - 55,005
+     - 0
+     - 0
+     - 47.5
+     - 51.2
+     - 281.4
+     - 6.7
+     - 7,691.3
+     - yes
+     - passed
+     - 164
+     - 11
+     - 242f40a
+   * - ``imt_siso_lane``
+     - 158,573
+     - 0
+     - 0
+     - 214.1
+     - 26.3
+     - 338.4
+     - 11.1
+     - 20,284.6
+     - yes
+     - passed
+     - 276
+     - 39
+     - dbf3109
+   * - ``imt_rx_framer``
+     - 70,003
+     - 0
+     - 0
+     - 232.8
+     - 18.8
+     - 346.7
+     - 4.5
+     - 9,325.0
      - yes
      - passed
      - 155
-     - 2
-   * - ``imt_regs``
-     - 5,563
-     - 0
-     - 0
-     - 657.9
-     - 19.0
-     - 803.4
-     - 22.4
-     - 786.9
-     - yes
-     - passed
-     - 138
-     - 5
-   * - ``imt_tx``
-     - 20,801
-     - 0
-     - 0
-     - 764.6
-     - 35.8
-     - 857.7
-     - 9.2
-     - 2,915.4
-     - yes
-     - passed
-     - 146
-     - 12
-   * - ``imt_iter_ctl``
-     - 22,823
-     - 0
-     - 0
-     - 351.4
-     - 42.0
-     - 1,029.4
-     - 9.9
-     - 2,811.4
-     - yes
-     - passed
-     - 95
-     - 44
-   * - ``imt_llr_cond``
-     - 30,040
-     - 0
-     - 0
-     - 656.2
-     - 11.9
-     - 1,188.4
-     - 2.2
-     - 3,837.1
-     - yes
-     - passed
-     - 224
-     - 31
-   * - ``imt_blk_bank``
-     - 53,913
-     - 0
-     - 0
-     - 332.9
-     - 59.2
-     - 645.4
-     - 21.4
-     - 7,494.0
-     - yes
-     - passed
-     - 212
-     - 19
-   * - ``imt_siso_lane``
-     - 156,014
-     - 0
-     - 0
-     - 1,250.6
-     - 30.0
-     - 1,478.9
-     - 11.0
-     - 20,076.2
-     - yes
-     - passed
-     - 436
-     - 49
-   * - ``imt_rx_framer``
-     - 68,548
-     - 0
-     - 0
-     - 510.1
-     - 10.0
-     - 1,123.6
-     - 4.4
-     - 9,181.2
-     - yes
-     - passed
-     - 214
-     - 68
+     - 53
+     - 242f40a
    * - ``imt_out``
-     - 16,306
+     - 16,678
      - 0
      - 0
-     - 1,358.9
-     - 18.6
-     - 1,540.7
-     - 7.8
-     - 2,079.3
+     - 389.3
+     - 18.8
+     - 552.6
+     - 8.1
+     - 2,116.1
      - yes
      - passed
-     - 73
-     - 4
+     - 51
+     - 3
+     - 90db8ef
 
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. The rows were measured by three calls of
-``make pnr`` on 4 threads (``NUM_CORES=4 SYNTH_THREADS=4``), and each call
-printed its table with ``scripts/pnr_report.py`` as its last step.
+proof that of the routed-netlist proof. All ten units pass. Every routed
+netlist was proved equal to its RTL, every net was routed and the router left
+no violation in any unit.
 
-.. list-table::
+The rows come from three calls of ``make pnr``, all on 3 threads
+(``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
+are upper bounds. The RTL is the same on all three commits, and a unit's
+constraints changed between them only where the table below says so.
+
+.. list-table:: Calls of ``make pnr``
    :header-rows: 1
 
-   * - Call
-     - Commit
-     - Rows
-     - Wall time
-   * - ``make pnr``
-     - 42065f8
-     - The six units other than ``imt_regs``, ``imt_llr_cond``,
-       ``imt_siso_lane`` and ``imt_rx_framer``
-     - 32 min 28 s for all ten units
-   * - ``make pnr PNR_UNITS="imt_llr_cond imt_siso_lane"``
-     - f47ad29
-     - ``imt_siso_lane``
-     - 11 min 14 s
-   * - ``make pnr PNR_UNITS="imt_llr_cond imt_rx_framer"``
-     - 0734ce1
-     - ``imt_rx_framer``
-     - 7 min 55 s
-   * - ``make pnr PNR_UNITS="imt_regs imt_llr_cond"``
-     - 3ec6e12
-     - ``imt_regs`` and ``imt_llr_cond``
-     - 7 min 1 s
+   * - Commit
+     - ``PNR_UNITS``
+     - Time
+     - Outcome
+   * - 90db8ef
+     - all ten
+     - 20 min 3 s
+     - Four units pass. The other six miss setup on port paths under the
+       uniform 70% budget.
+   * - 242f40a
+     - ``imt_regs imt_tx imt_iter_ctl imt_llr_cond imt_blk_bank
+       imt_rx_framer``
+     - 14 min 0 s
+     - Five pass. ``imt_iter_ctl`` misses WC setup by 65.0 ps over 17
+       endpoints, from ``siso_out_dec`` through the early termination
+       monitor to ``siso_in_alpha`` and ``siso_in_beta``.
+   * - dbf3109
+     - ``imt_iter_ctl imt_llr_cond imt_siso_lane``
+     - 9 min 15 s
+     - All three pass, and the call exits without an error.
 
-All four calls passed, and the times include synthesis and the proofs. The
-first call laid out all ten units in one run, and every unit passed. The
-second call laid out the conditioner and the SISO lane again after the erasure
-column rule of the conditioner and the zero-reliability rule of the lane were
-added. The third laid out the conditioner and the framer again on the RTL of
-synthesis run 8, and its peak memory was 1.7 GB. The fourth laid out the
-registers and the conditioner again after the reset value of ERASE_LIMIT
-became 99, on the release RTL of synthesis run 9, and its peak memory was
-0.8 GB. Between the commits of the calls, the RTL of a unit changed only
-where a later call laid it out again, except for the erasure depth in the
-shared parameter file, which only the conditioner reads. The earlier layouts
-of one unit at a time (``make pnr PNR_UNITS=UNIT``) had given the same
-slacks, cells and areas as the first call. The machine was shared with other
-jobs, so the runtimes are upper bounds.
+Commit 242f40a brought the connection budgets, and dbf3109 added the rows of
+``siso_out_dec``, ``cnd_eob``, ``cnd_blk_*`` and ``frm_sob``, which changed
+the constraints of the iteration controller, the conditioner and the SISO
+lane. In the run on 242f40a the conditioner passed with +29.0 ps at WC. The
+units of 90db8ef keep their figures, because neither their RTL nor their
+constraints changed.
 
-Hold repair added buffers in every unit with registers, most of them in the
-input buffer, the SISO lane and the framer. In the input buffer, 1,089 hold
-buffers sit in front of the macro data pins. The macro needs 50 ps of hold,
-and with the hold uncertainty of 20 ps that is more than the minimum input
-delay of 50 ps and the port buffer give, so the repair pads the paths that
-miss by a few picoseconds (328 endpoints by at most 5.5 ps after global
-routing). Before the port delays were counted from a register clock pin, the
-same unit ended with 2,150 hold violations of up to -133.8 ps, and a SISO lane
-needed 13,811 hold buffers after its clock tree (in a run that was stopped
-there). With the reference pin, the lane of the table needed 1,487 in all.
+.. list-table:: The six units that missed under the uniform budget
+   :header-rows: 1
 
-The framer before its split into sub-modules was laid out once and failed
-hold at BC by up to 0.53 ps at three delay-line flops, so the framer settings
-now aim hold repair 5 ps past zero (``HOLD_SLACK_MARGIN``). The split framer
-passes with that setting.
+   * - Unit
+     - WC setup on 90db8ef (ps)
+     - Worst path then
+     - WC setup now (ps)
+     - Worst setup path now
+   * - ``imt_regs``
+     - -335.4
+     - ``rst_n`` to ``prdata[30]``
+     - +160.0
+     - To ``prdata[6]``
+   * - ``imt_tx``
+     - -1,189.8
+     - ``tx_in_sob`` to ``ev_tx_sync_err``
+     - +146.3
+     - To ``ev_tx_sync_err``
+   * - ``imt_iter_ctl``
+     - -351.3
+     - ``siso_out_group[2]`` to ``siso_in_alpha[1]``
+     - +126.2
+     - To ``siso_in_beta[1]``
+   * - ``imt_llr_cond``
+     - -108.5
+     - ``frm_llr[766]`` to ``cnd_mag_c1[613]``
+     - +32.7
+     - To ``cnd_mag_c1[346]``
+   * - ``imt_blk_bank``
+     - -1,545.1
+     - ``bank_rd_entry[1]`` to ``bank_rd_c[45]``
+     - +47.5
+     - To ``bank_rd_r[261]``
+   * - ``imt_rx_framer``
+     - -218.0
+     - ``cfg_align[52]`` to ``u_search.srch_hi_s2[364]``
+     - +232.8
+     - To ``frm_llr[121]``
 
-The proof of ``imt_tx`` ran with ``golden_x: dont_care``, because the
-reference of its RTL holds a constant x, so the proof lets the netlist take
-any value there. The other proofs ran with ``golden_x: free``.
+The SISO lane was laid out again because its decision outputs
+(``lane_out_dec``) now take 80%, and it passes with +214.1 ps at WC on one of
+them, against +247.3 ps under the default. The bank keeps the smallest margin
+of the units with a pass-through path, because its share
+of the working-block read (550 ps) is only 78 ps above its read multiplexer
+alone. The input buffer took three runs before the first call. With the
+composed minimum delays, the data inputs (``asm_wr_data``, driven straight
+from registers of ``imt_blk_asm``) reach the data pins of the macros, which
+need 50 ps of hold, and the clock pin of a macro arrives about 26 ps after
+the reference register at BC. The first run ended 9.3 ps short at BC on 6
+endpoints, because hold repair stopped at its buffer limit. With repair aimed
+15 ps past zero (``HOLD_SLACK_MARGIN``) it stopped there again and left 190
+endpoints up to 13.7 ps short, so that setting was dropped. The unit now
+repairs hold a second time after global routing with a higher buffer limit
+and a 10 ps margin (``syn/pnr/imt_blk_ibuf_hold.tcl``, run as
+``POST_GLOBAL_ROUTE_TCL``), places and routes the new buffers, and passes
+with +7.8 ps at BC.
+
+What no unit run covers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit runs check each unit against its own side of the budgets. They do
+not check the following, which only the full design's synthesis
+(``make synth``) times here:
+
+* The logic outside every unit: the row assembler, the working-block glue
+  with its entry logic and context select, the rotator, the SISO tag pipeline
+  and the reset synchronizers and glue of ``imt_top``.
+* The other side of some budgets. The tag pipeline of ``imt_siso`` must drive
+  ``siso_out_valid`` to ``siso_out_pass`` within 450 ps, the reset
+  synchronizers must deliver ``rst_n`` of the registers within 1,200 ps and
+  ``rst_n`` of the transmitter within 400 ps, and the glue of the
+  working-block read must fit in 300 ps before the bank and 200 ps after it.
+* The wire shares. No run of the whole chip measures a wire between two
+  units, so the 150 ps of the transmit events and the 400 ps of the bare
+  register connections are assumptions.
+
+The reference of the transmitter's RTL holds a constant x, so its proof lets
+the netlist take any value where the RTL is unknown. The other proofs treat
+an unknown of the RTL as a free input that the netlist must follow.
 
 A copy of the routed ``imt_regs`` netlist with one AND gate changed into an OR
 gate was reported not equivalent (exit 1) by the same proof.
@@ -850,14 +1137,16 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The release netlist is that of run 9 of ``make synth`` (section "Results"),
-2,843,031 cells of which 654,408 are flops, and 12 macros, on commit f9686ea.
-The figures below were measured by ``make gate`` on it, with the same RTL, on
-a shared 8-core machine running other jobs, so the times are upper bounds.
-The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
-3 passed the same three tests.
+The latest netlist is that of run 11 of ``make synth`` (section "Results"),
+2,847,814 cells of which 654,418 are flops, and 12 macros, on commit 0beeeed
+with the framer's quality-drop change. The figures below were measured by
+``make gate`` on it, on a shared 8-core machine running other jobs, so the
+times are upper bounds. The netlist misses the clock by 23.5 ps in the
+framer, which a simulation at zero delay does not see. The release netlist
+of run 9 passed the same three tests in 53 s, 52 s and 3.4 s with a peak of
+4,022 MB, and the netlists of runs 8, 7, 6, 5 and 3 passed them too.
 
-.. list-table:: Gate-level tests (``make gate``, release netlist)
+.. list-table:: Gate-level tests (``make gate``, netlist of run 11)
    :header-rows: 1
 
    * - Test
@@ -869,20 +1158,20 @@ The whole target took 109 s of wall time. The netlists of runs 8, 7, 6, 5 and
    * - top_smoke
      - netlist
      - 1,411
-     - 53
+     - 31.9
      - 4,002
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 52
-     - 4,022
+     - 32.2
+     - 3,974
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 3.4
-     - 453
+     - 1.8
+     - 345
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not
