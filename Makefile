@@ -22,7 +22,7 @@ ELAB_TOPS := imt_top:rtl/imt_top.f imt_crx_top:rtl/imt_crx_top.f
 
 # Layout units, small to large, with the framer and output unit last
 PNR_UNITS ?= imt_ram_sp imt_blk_ibuf imt_regs imt_tx imt_iter_ctl imt_llr_cond \
-             imt_blk_bank imt_siso_lane imt_rx_framer imt_out
+             imt_blk_bank imt_blk_asm imt_siso_lane imt_rx_framer imt_out
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-DECLFILENAME \
                  +incdir+rtl/include rtl/imt_lint.vlt
 FORMAT_FILES := $(sort $(wildcard rtl/*.v rtl/lib/*.v rtl/macros/*.v))

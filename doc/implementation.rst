@@ -658,6 +658,10 @@ unit is run even when an earlier one fails.
      - The unit whole
    * - ``imt_blk_bank``
      - One working-block bank, of which each working block has 16
+   * - ``imt_blk_asm``
+     - The row assembler whole, with its staging registers and the
+       ``asm_wr_data`` registers that drive the data pins of the input
+       buffer's macros
    * - ``imt_siso_lane``
      - One SISO lane, of which ``imt_siso`` has 8
    * - ``imt_rx_framer``, ``imt_out``
@@ -945,9 +949,9 @@ The unit runs check each unit against its own side of the budgets. They do
 not check the following, which only the full design's synthesis
 (``make synth``) times here:
 
-* The logic outside every unit: the row assembler, the working-block glue
-  with its entry logic and context select, the rotator, the SISO tag pipeline
-  and the reset synchronizers and glue of ``imt_top``.
+* The logic outside every unit: the working-block glue with its entry logic
+  and context select, the rotator, the SISO tag pipeline and the reset
+  synchronizers and glue of ``imt_top``.
 * The other side of some budgets. The tag pipeline of ``imt_siso`` must drive
   ``siso_out_valid`` to ``siso_out_pass`` within 450 ps, the reset
   synchronizers must deliver ``rst_n`` of the registers within 1,200 ps and
@@ -956,6 +960,26 @@ not check the following, which only the full design's synthesis
 * The wire shares. No run of the whole chip measures a wire between two
   units, so the 150 ps of the transmit events and the 400 ps of the bare
   register connections are assumptions.
+
+The working blocks were also laid out as one block, with their 32 banks as
+hard macros built from the bank's own layout and its timing views at both
+corners, so that the entry logic, the context select and the rotators would
+be placed and timed against the banks' pins. The block synthesizes to
+137,310 glue cells around the 32 banks in 39 s. Global placement did not
+converge in two runs (timing- and routability-driven, 50 minutes, diverging
+with an estimated -58 ns; then with the banks fixed and plain placement,
+overflow between 0.16 and 0.21 against 0.10 after 24 minutes), because the
+rotators must route in the channels between the banks. This block has no
+layout result. The path from the slot counter of the iteration controller
+through the working blocks into ``lane_y_s1`` of a SISO lane was instead
+timed from the synthesized netlists of the iteration controller, the working
+blocks and one lane, with the bank's routed timing views, ideal clocks and no
+wires (``syn/pnr/path/``). It keeps +1,003.3 ps at WC and +1,727.8 ps at BC.
+Its arrival of 1,416.6 ps splits into 261 ps in the iteration controller,
+326 ps in the unbuffered entry subtract with 16 loads, 503 ps in the bank's
+read arc, 276 ps in the context select, rotator and transpose, and 52 ps in
+the lane. This margin must hold the wires, buffering and clock skew across
+the working blocks, which no run here measures.
 
 The reference of the transmitter's RTL holds a constant x, so its proof lets
 the netlist take any value where the RTL is unknown. The other proofs treat
