@@ -129,6 +129,25 @@ module imt_rx_framer_lock (
   wire                     rival_above = take_shadow_early ? shadow_match_above : grid_match_above;
   wire                     rival_below = take_shadow_early ? shadow_match_below : grid_match_below;
 
+  // Tests of the tracked position, made on the grid and on the shadow apart.
+  // The drop selects among the results, so the offset mux stays off the
+  // marker lookup.
+  wire                     take_shadow_now = qd_drop_s3 && take_shadow_early;
+  wire                     grid_due = frm_grid_cnt_q == {GRID_W{1'b0}};
+  wire                     shadow_due = shadow_cnt_in == {GRID_W{1'b0}};
+  wire                     grid_next = frm_grid_cnt_q == 7'd1;
+  wire                     shadow_next = shadow_cnt_in == 7'd1;
+  wire                     grid_marker = match_pad[frm_grid_off_q];
+  wire                     shadow_marker = match_pad[shadow_off_in];
+  wire                     grid_here = frm_grid_off_q > SOB_PREV_MAX;
+  wire                     shadow_here = shadow_off_in > SOB_PREV_MAX;
+  wire                     grid_before = {1'b0, frm_grid_off_q} <= fired_limit;
+  wire                     shadow_before = {1'b0, shadow_off_in} <= fired_limit;
+  wire                     grid_far = fired_reach && frm_grid_off_q <= fired_far_limit;
+  wire                     shadow_far = fired_reach && shadow_off_in <= fired_far_limit;
+  wire                     grid_last = last_reach && frm_grid_off_q <= last_limit;
+  wire                     shadow_last = last_reach && shadow_off_in <= last_limit;
+
   // Next state
   reg  [              1:0] st;
   reg  [       GRID_W-1:0] grid_cnt;
@@ -172,6 +191,34 @@ module imt_rx_framer_lock (
   reg                      fired;
   reg                      framed;
   reg                      take_shadow;
+  reg                      track_due;
+  reg                      track_marker;
+  reg                      track_here;
+  reg                      track_start;
+  reg                      track_before;
+  reg                      track_fired;
+  reg                      track_last;
+
+  // Select the tests of the position in use
+  always @(*) begin
+    if (take_shadow_now) begin
+      track_due    = shadow_due;
+      track_marker = shadow_marker;
+      track_here   = shadow_here;
+      track_start  = (shadow_next && !shadow_here) || (shadow_due && shadow_here);
+      track_before = shadow_before;
+      track_fired  = shadow_due ? shadow_before : shadow_far;
+      track_last   = shadow_last;
+    end else begin
+      track_due    = grid_due;
+      track_marker = grid_marker;
+      track_here   = grid_here;
+      track_start  = (grid_next && !grid_here) || (grid_due && grid_here);
+      track_before = grid_before;
+      track_fired  = grid_due ? grid_before : grid_far;
+      track_last   = grid_last;
+    end
+  end
 
   // Thermometer of the next marker, from the prefix form of an offset (bit i
   // set for every i at or above it)
@@ -294,7 +341,7 @@ module imt_rx_framer_lock (
     end
 
     if (srch_valid_s3) begin
-      hit = grid_cnt == {GRID_W{1'b0}};
+      hit = track_due;
 
       // Close the framed block ending in this word
       last_eob = 1'b0;
@@ -318,9 +365,8 @@ module imt_rx_framer_lock (
       case (st)
         ST_LOCKED: begin
           // Start the next block of the grid
-          if ((grid_cnt == 7'd1 && grid_off <= SOB_PREV_MAX) || (hit && grid_off > SOB_PREV_MAX)) begin
-            framed   = !eob_pend && !(fired && (hit ? {1'b0, grid_off} <= fired_limit
-                                                    : fired_reach && grid_off <= fired_far_limit));
+          if (track_start) begin
+            framed = !eob_pend && !(fired && track_fired);
             if (framed) begin
               mark_sob        = 1'b1;
               mark_sob_sel[0] = 1'b1;
@@ -348,7 +394,7 @@ module imt_rx_framer_lock (
             // Check the marker with the settings of this word
             fail_lim = frm_fail_lim_s3;
             sob_done = 1'b0;
-            if (match_pad[grid_off]) begin
+            if (track_marker) begin
               miss_cnt = 4'd0;
             end else begin
               miss_cnt = miss_cnt + 1'b1;
@@ -385,16 +431,16 @@ module imt_rx_framer_lock (
 
         ST_VERIFY: begin
           if (hit) begin
-            if (match_pad[grid_off]) begin
+            if (track_marker) begin
               match_cnt = match_cnt + 1'b1;
               if (match_cnt >= frm_lock_cnt_s3) begin
                 lock_en    = 1'b1;
                 lock_off   = grid_off;
                 lock_next  = next_marker(grid_off);
                 lock_next_above = above_next({1'b1, grid_above[LANES-1:1]});
-                lock_here  = grid_off > SOB_PREV_MAX;
-                lock_fired = {1'b0, grid_off} <= fired_limit;
-                lock_last  = last_reach && grid_off <= last_limit;
+                lock_here  = track_here;
+                lock_fired = track_before;
+                lock_last  = track_last;
                 lock_rival = rival_above;
                 record_sel = 4'b0001 << REC_BOUND_FIRST;
               end else begin
