@@ -126,6 +126,12 @@ bound of a search, because it arrives late in the cycle. The held and the
 recorded shadow bounds are both registers, so the choice between them is made
 at the start of the cycle.
 
+The state machine tests its tracked position in the same way. The marker bit
+at the offset, the count that makes the marker due and the comparisons of the
+offset with the end of the previous block are made for the tracked offset and
+for the shadow candidate apart, and the drop selects among the finished
+tests. The 160-way lookup of the marker bit thus never waits for the drop.
+
 Each bound is held twice, as an offset and as a 160-bit thermometer with
 bit i set for every offset above it, and a search masks the match bits with
 the thermometer. The thermometer of the position one block on is taken from
