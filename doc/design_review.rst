@@ -308,6 +308,34 @@ column fails without it. Tests are named as in ``dv/tests.list``.
        specification names the payload class and gives the rate.
      - ``make pycheck`` (all-zero payload at the true phase: 26 drops in 200
        blocks at 4.0 dB, none at 4.2 dB)
+   * - R6-5
+     - The unit layouts took 30% of the period as the external delay of every
+       port, which left each unit 68% of the period on its side, so two
+       units that each met it could use 136% between two registers. Outputs
+       promised 25 ps of hold while inputs assumed 50 ps. A combinational
+       path through a unit cannot meet any uniform external delay above half
+       the period at both ends.
+     - High
+     - Every port takes 70% of the period by default, so each side keeps
+       700 ps and the wire 1,050 ps. Connections that a uniform budget
+       cannot time (bare-register drivers, paths through the registers, the
+       transmitter and a bank, the APB response) get their own shares from
+       one table in the constraints, each adding up to the period less the
+       setup uncertainty and a stated wire. Outputs hold for 50 ps plus the
+       hold uncertainty, which every input assumes.
+     - ``make pnr`` (every unit at both corners)
+   * - R6-6
+     - Hold composes only while the reference registers of two connected
+       units are clocked within 20 ps of each other. Clock insertion was
+       about 81 to 96 ps in the registers, 113 to 137 ps in the iteration
+       controller and 264 to 297 ps in a SISO lane, so the iteration
+       controller's inputs from the lanes can miss hold by more than 100 ps
+       when the clock reaches every unit at the same time.
+     - Medium
+     - Not fixed. It needs one clock latency target for every unit and a
+       hold check of the assembled design, which no run here makes. Listed
+       in the README's known issues.
+     - None
 
 Coherent receiver
 -----------------
