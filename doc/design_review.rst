@@ -328,9 +328,9 @@ column fails without it. Tests are named as in ``dv/tests.list``.
      - Hold composes only while the reference registers of two connected
        units are clocked within 20 ps of each other. Clock insertion was
        about 81 to 96 ps in the registers, 113 to 137 ps in the iteration
-       controller and 264 to 297 ps in a SISO lane, so the iteration
-       controller's inputs from the lanes can miss hold by more than 100 ps
-       when the clock reaches every unit at the same time.
+       controller and 264 to 297 ps in a SISO lane, so a lane's inputs from
+       the iteration controller's ``siso_in_*`` registers can miss hold by
+       more than 100 ps when the clock reaches every unit at the same time.
      - Medium
      - Not fixed. It needs one clock latency target for every unit and a
        hold check of the assembled design, which no run here makes. Listed

@@ -258,9 +258,9 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized eleven times with ``make synth``, the first
+The full design was synthesized twelve times with ``make synth``, the first
 two on 8 threads, the next seven on 4, 4, 6, 4, 4, 4 and 4 threads and runs
-10 and 11 on 3, and
+10 to 12 on 3, and
 every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
 machine was running other jobs during these runs, at a load of 30 to 60 on 8
 cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
@@ -282,6 +282,7 @@ the RTL, never by relaxing the clock.
      - Run 9 (release)
      - Run 10
      - Run 11
+     - Run 12
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -294,6 +295,7 @@ the RTL, never by relaxing the clock.
      - +53.6
      - +161.8
      - -23.5
+     - +157.9
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
@@ -306,6 +308,7 @@ the RTL, never by relaxing the clock.
      - 0
      - 0
      - -317.2 over 44 endpoints
+     - 0
    * - Layout estimate (ps)
      - -91
      - +5
@@ -318,6 +321,7 @@ the RTL, never by relaxing the clock.
      - +13
      - -60
      - +41
+     - +20
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -330,6 +334,7 @@ the RTL, never by relaxing the clock.
      - 2,843,031
      - 2,848,159
      - 2,847,814
+     - 2,851,428
    * - Flops
      - 644,198
      - 644,589
@@ -342,7 +347,9 @@ the RTL, never by relaxing the clock.
      - 654,408
      - 654,408
      - 654,418
+     - 654,418
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -366,6 +373,7 @@ the RTL, never by relaxing the clock.
      - 431,261.9
      - 431,939.3
      - 432,216.6
+     - 431,988.6
    * - Runtime (s)
      - 880
      - 588
@@ -378,6 +386,7 @@ the RTL, never by relaxing the clock.
      - 635
      - 288
      - 222
+     - 225
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -390,6 +399,7 @@ the RTL, never by relaxing the clock.
      - 7,675
      - 7,686
      - 7,596
+     - 7,533
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -504,13 +514,26 @@ lock module (``u_rx_framer.u_lock.frm_shadow_q``) to its end-of-block lane
 its start register, with fanouts of 25, 20 and 18 on its way. Runs 7, 9 and
 10 had their worst path from the same start point and met it with +53.6 ps
 or more, and the change added logic to the lock module, where the path
-starts and ends. Its fix belongs to the framer's RTL and has not been made.
-The layout estimate of run 11 is +41 ps, set by the path from the tag pipeline of the SISO lanes to
+starts and ends. The layout estimate of run 11 is +41 ps, set by the path from the tag pipeline of the SISO lanes to
 the beta register of the iteration controller, and the register-to-output
 paths that limited the estimate of run 10 keep +52.5 ps and more. Between
 runs 10 and 11 only the framer and the output unit changed, so the estimate
 of these paths moves by about 100 ps from synthesis alone. Run 11 took 222 s
 on 3 threads with a peak of 7,596 MB.
+
+For run 12, on commit 9770a9e, the lock module makes each test of its
+tracked position twice, once on the grid registers and once on the shadow
+inputs (the marker lookup, the due and next-word counts, the start-side,
+fired-limit and last-block compares), and the drop selects among the
+finished results, so ``frm_shadow_q`` no longer runs through the 160-way
+marker lookup. A proof of the old and new lock modules with every input free
+found them equivalent. Run 12 also has the connection budgets of section
+"Constraints", which apply to unit runs only. It meets the clock with
++157.9 ps and no failing endpoint, from ``frm_last_eob_lane_q`` to
+``frm_eob_cnt_q`` of the lock module. Its layout estimate is +20 ps, on the
+register-to-output path from ``u_tx.tx_slot_q`` to ``tx_in_eob``, and the
+path from the slot counter through a bank and the rotator into a SISO lane
+keeps +35.7 ps. Run 12 took 225 s on 3 threads with a peak of 7,533 MB.
 
 .. list-table:: Units alone
    :header-rows: 1
@@ -625,8 +648,8 @@ Failing paths
        ``u_rx_framer.u_line.mark_sob_off_s4``, 44 endpoints
      - -23.5
 
-Runs 5 to 10 have no failing path. The fixes are described under
-"Results", and the failing path of run 11 has not been fixed.
+Runs 5 to 10 and run 12 have no failing path. The fixes are described
+under "Results".
 
 Layout
 ------
