@@ -1184,16 +1184,15 @@ the full netlist is run instead of a mix of units and RTL.
      - 8.4
      - 1,373
 
-The latest netlist is that of run 11 of ``make synth`` (section "Results"),
-2,847,814 cells of which 654,418 are flops, and 12 macros, on commit 0beeeed
-with the framer's quality-drop change. The figures below were measured by
-``make gate`` on it, on a shared 8-core machine running other jobs, so the
-times are upper bounds. The netlist misses the clock by 23.5 ps in the
-framer, which a simulation at zero delay does not see. The release netlist
-of run 9 passed the same three tests in 53 s, 52 s and 3.4 s with a peak of
-4,022 MB, and the netlists of runs 8, 7, 6, 5 and 3 passed them too.
+The latest netlist is that of run 12 of ``make synth`` (section "Results"),
+2,851,428 cells of which 654,418 are flops, and 12 macros, on commit 9770a9e.
+The figures below were measured by ``make gate`` on it, on a shared 8-core
+machine running other jobs, so the times are upper bounds. The netlist of run
+11 passed the same three tests in 31.9 s, 32.2 s and 1.8 s, the release
+netlist of run 9 in 53 s, 52 s and 3.4 s, and the netlists of runs 8, 7, 6, 5
+and 3 passed them too.
 
-.. list-table:: Gate-level tests (``make gate``, netlist of run 11)
+.. list-table:: Gate-level tests (``make gate``, netlist of run 12)
    :header-rows: 1
 
    * - Test
@@ -1205,20 +1204,20 @@ of run 9 passed the same three tests in 53 s, 52 s and 3.4 s with a peak of
    * - top_smoke
      - netlist
      - 1,411
-     - 31.9
-     - 4,002
+     - 31.3
+     - 4,108
      - passed
    * - xstart
      - netlist
      - 1,600
-     - 32.2
-     - 3,974
+     - 29.3
+     - 4,097
      - passed
    * - xstart
      - RTL
      - 1,600
-     - 1.8
-     - 345
+     - 1.3
+     - 334
      - passed
 
 Only top_smoke and xstart have been run on the netlist. The netlist was not

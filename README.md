@@ -12,9 +12,14 @@ and releases every block at one constant latency. The RTL is hand-written Verilo
 are SystemVerilog.
 
 This is version 1.0. Every feature is built, the full design meets 400 MHz
-in synthesis, every unit passes layout with its routed netlist proved equal
-to the RTL, and the synthesized netlist passes the gate-level checks. The
-known issues below hold no data corruption or hang. Like any decoder of this
+in synthesis, every laid-out unit passes layout at both corners under port
+budgets that add up for every connection, with its routed netlist proved
+equal to the RTL, and the synthesized netlist passes the gate-level checks.
+The working-block glue, the glue of the SISO, the buffers and the top lie in
+no layout, and hold between units is not checked after layout. The known
+issues below hold no hang. One of them is data corruption: a payload that
+makes a wrong phase a valid block is framed there and reported clean, and no
+framer rule can prevent it. Like any decoder of this
 code, it can settle on a wrong codeword in noise and report it clean, and
 erased positions make that more likely. The measured rates are under
 "Measured results", and the low-confidence rules flag the erasure patterns
@@ -153,10 +158,10 @@ made on a shared 8-core machine, so their times are upper bounds.
 | All-zero payload from every one of the 128 start rows, one LLR magnitude and magnitudes drawn from 1 to 15 per position | true phase within three drops | every row, at most three drops (row 0 none, rows 1 to 120 three, 121 to 124 two, 125 to 127 one), then clean all-zero blocks | `make test` (top_zero_rows0 to 7, top_zero_vary0 to 7) |
 | Copy of the alignment word at one place in every block, random data elsewhere | copies' phase left, sent payloads exact and clean | one drop in each of 10 draws from acquisition and 6 after a loss of lock, then the true phase with exact, clean payloads | `make test` (top_copy_acquire, top_copy_relock) |
 | Noisy true phase, random payload, reset settings | no drop | no loss of lock over a run of 8 or more uncorrectable blocks at 3.5 dB | `make test` (top_noisy_hold) |
-| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +53.6 ps, TNS 0, 2,843,031 cells, 654,408 flops, 431,262 um², layout estimate +13 ps (run 9) | `make synth` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +157.9 ps, TNS 0, 2,851,428 cells, 654,418 flops, 431,989 um², layout estimate +20 ps (run 12, commit 9770a9e) | `make synth` |
 | Layout, ten units (SISO lane, working-block bank, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC | all ten pass, worst WC setup +332.9 ps (working-block bank), worst hold +2.2 ps (conditioner, BC); all ten in one call (32 minutes on 4 threads), then the units whose RTL changed later again (conditioner and SISO lane, 11 minutes; conditioner and framer, 8 minutes; registers and conditioner on the release RTL, 7 minutes) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all ten proved | `make pnr` |
-| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (53 s and 52 s, 4.0 GB), on the netlist of run 9 | `make gate` |
+| Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (31 s and 29 s, 4.1 GB), on the netlist of run 12 | `make gate` |
 | Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
@@ -211,6 +216,9 @@ processors, so its wall time did not fall.
 | Periodic payloads can lose lock near the decoder's threshold | A payload whose period divides 120 bits (all zeros, all ones, 0x55 fill) has a rival at the true phase in every block, so FAIL_LIMIT uncorrectable blocks in a row drop the true phase. For the all-zero payload that gave 26 drops in 200 blocks at 4.0 dB and none at 4.2 dB (`make pycheck`). Random payloads give a rival in about 4.5e-6 of the blocks. |
 | Transmit FIFO proof is bounded | abc pdr did not close the FIFO and credit proof, so it is bounded to 64 cycles (control) and 40 cycles (data). The framer's block spacing is checked in simulation only. |
 | Mutant M30 waived | It is equivalent by reasoning (`dv/mutants/waivers.txt`). A proof on a cut-down lane did not finish. |
+| Logic in no layout | The working-block glue (entry logic, context select, rotators), the SISO tag pipeline, the glue of the buffers and of `imt_top` and its reset synchronizers lie in no layout run. The working blocks were laid out as one block over 32 bank macros twice, and global placement did not converge either time, because the rotators must route in the channels between the banks. The read path from the slot counter through the working blocks into a SISO lane, timed from synthesized netlists with the bank's routed timing views and no wires, keeps +1,003 ps at WC (implementation notes, "What no unit run covers"). Only `make synth` times this logic whole. |
+| Budgets checked on one side only | The unit runs assume that the SISO tag pipeline drives its outputs within 450 ps, that the reset synchronizers reach the registers within 1,200 ps and the transmitter within 400 ps, that the working-block read glue fits in 300 ps before a bank and 200 ps after it, and that the wire shares (150 ps for the transmit events, 400 ps for connections from bare registers, 1,050 ps by default) hold. No run of the assembled design measures these. |
+| Hold between units not checked after layout | Hold composes between two units only while their reference registers are clocked within 20 ps of each other, and clock insertion differs between units by up to about 200 ps (81 to 96 ps in the registers, 264 to 297 ps in a SISO lane). It needs one clock latency target for every unit and a hold check of the assembled design. |
 | Gate-level checks | The netlist runs at zero delay. The routed unit netlists are proved equal to the RTL but not simulated. The routed proof of `imt_tx` lets the netlist take any value where its RTL reference holds a constant x. |
 
 ## Coherent receiver (in development)
