@@ -836,20 +836,34 @@ Results
      - 276
      - 39
      - dbf3109
-   * - ``imt_rx_framer``
-     - 70,003
+   * - ``imt_blk_asm``
+     - 46,054
      - 0
      - 0
-     - 232.8
-     - 18.8
-     - 346.7
-     - 4.5
-     - 9,325.0
+     - 13.3
+     - 19.7
+     - 348.5
+     - 7.2
+     - 5,378.7
      - yes
      - passed
-     - 155
-     - 53
-     - 242f40a
+     - 221
+     - 12
+     - 9770a9e
+   * - ``imt_rx_framer``
+     - 70,356
+     - 0
+     - 0
+     - 218.8
+     - 14.9
+     - 342.1
+     - 3.5
+     - 9,343.2
+     - yes
+     - passed
+     - 131
+     - 43
+     - 9770a9e
    * - ``imt_out``
      - 16,678
      - 0
@@ -868,14 +882,16 @@ Results
 Slacks are in ps. Cells are the standard cells of the routed unit, with the
 tap cells, port buffers and clock tree and without the fill cells. Area is
 that of all instances, macros included. Layout is the time of the flow and
-proof that of the routed-netlist proof. All ten units pass. Every routed
+proof that of the routed-netlist proof. All eleven units pass. Every routed
 netlist was proved equal to its RTL, every net was routed and the router left
 no violation in any unit.
 
-The rows come from three calls of ``make pnr``, all on 3 threads
+The rows come from four calls of ``make pnr``, all on 3 threads
 (``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
-are upper bounds. The RTL is the same on all three commits, and a unit's
-constraints changed between them only where the table below says so.
+are upper bounds. The RTL is the same on the first three commits, and a
+unit's constraints changed between them only where the table below says so.
+Between dbf3109 and 9770a9e only the framer's RTL changed, and the last call
+laid it out again.
 
 .. list-table:: Calls of ``make pnr``
    :header-rows: 1
@@ -900,6 +916,12 @@ constraints changed between them only where the table below says so.
      - ``imt_iter_ctl imt_llr_cond imt_siso_lane``
      - 9 min 15 s
      - All three pass, and the call exits without an error.
+   * - 9770a9e
+     - ``imt_rx_framer imt_blk_asm``
+     - 7 min 9 s
+     - Both pass. The framer has its split position tests (section
+       "Results" of synthesis, run 12), and the row assembler joins the
+       units.
 
 Commit 242f40a brought the connection budgets, and dbf3109 added the rows of
 ``siso_out_dec``, ``cnd_eob``, ``cnd_blk_*`` and ``frm_sob``, which changed
