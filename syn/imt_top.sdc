@@ -22,17 +22,18 @@ set input_min_delay $port_min_delay
 set output_min_delay [expr {-$port_min_delay}]
 
 # Split the period of the APB response
-# The APB master launches psel, penable and pwrite and samples pready, pslverr
-# and prdata in the same cycle, and the registers answer through logic alone.
-# At 70% on both ends that path would keep -1,050 ps, so these six ports take
-# 35% each and the response keeps the same 700 ps as any other unit side.
+# The APB master launches psel, penable, pwrite, paddr and pwdata and samples
+# pready, pslverr and prdata in the same cycle, and the registers answer
+# through logic alone. At 70% on both ends that path would keep -1,050 ps, so
+# these ports take 35% each and the response keeps the same 700 ps as any
+# other unit side.
 set apb_port_delay [expr {0.5 * $port_max_delay}]
 
 # Collect the ports
 set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set data_outputs [all_outputs]
-set apb_inputs [get_ports -quiet {psel penable pwrite}]
+set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata*}]
 set apb_outputs [get_ports -quiet {pready pslverr prdata*}]
 
 # Pick a register clock pin as the port reference
