@@ -59,8 +59,8 @@ every unit alone, because it finds the clock and the data ports by name.
        applies, 50 ps minimum
    * - Output delay, every output
      - 1,750 ps maximum unless a connection budget applies, -50 ps minimum
-   * - Maximum delay of ``psel``, ``penable``, ``pwrite``, ``pready``,
-       ``pslverr`` and ``prdata``
+   * - Maximum delay of ``psel``, ``penable``, ``pwrite``, ``paddr``,
+       ``pwdata``, ``pready``, ``pslverr`` and ``prdata``
      - 875 ps (35% of the period)
    * - Port reference
      - The clock pin of the first register of the unit, by name
@@ -86,11 +86,14 @@ uncertainty), while an input assumes 50 ps, so the minimum delays compose
 with 20 ps to spare for skew between the reference registers of the two
 units.
 
-The APB master launches ``psel``, ``penable`` and ``pwrite`` and samples
-``pready``, ``pslverr`` and ``prdata`` in the same cycle, and the registers
-answer through logic alone. At 70% on both ends that response would keep
--1,050 ps, so these six ports take 35% each, and the response keeps the same
-700 ps as any other unit side.
+The APB master launches ``psel``, ``penable``, ``pwrite``, ``paddr`` and
+``pwdata`` and samples ``pready``, ``pslverr`` and ``prdata`` in the same
+cycle, and the registers answer through logic alone. At 70% on both ends that
+response would keep -1,050 ps, so these ports take 35% each, and the response
+keeps the same 700 ps as any other unit side. ``paddr`` and ``pwdata`` joined
+the group after the layout calls of 90db8ef to 9770a9e, because the
+receiver's registers answer ``pslverr`` from ``pwdata``. Of the laid-out
+units only the registers have these ports, and they were laid out again.
 
 The port delays count from the clock at a register clock pin of the unit
 (``-reference_pin``), not from the ``clk`` port. In the full design every
@@ -753,19 +756,19 @@ Results
      - 1
      - 90db8ef
    * - ``imt_regs``
-     - 5,961
+     - 6,056
      - 0
      - 0
-     - 160.0
-     - 18.2
-     - 207.0
-     - 10.7
-     - 825.2
+     - 118.6
+     - 17.4
+     - 186.0
+     - 9.6
+     - 830.3
      - yes
      - passed
-     - 49
-     - 2
-     - 242f40a
+     - 50
+     - 1
+     - fde5594
    * - ``imt_tx``
      - 21,139
      - 0
@@ -886,12 +889,13 @@ proof that of the routed-netlist proof. All eleven units pass. Every routed
 netlist was proved equal to its RTL, every net was routed and the router left
 no violation in any unit.
 
-The rows come from four calls of ``make pnr``, all on 3 threads
-(``NUM_CORES=3 SYNTH_THREADS=3``) of a shared 8-core machine, so the times
-are upper bounds. The RTL is the same on the first three commits, and a
-unit's constraints changed between them only where the table below says so.
-Between dbf3109 and 9770a9e only the framer's RTL changed, and the last call
-laid it out again.
+The rows come from five calls of ``make pnr``, on 3 threads
+(``NUM_CORES=3 SYNTH_THREADS=3``) but the last on 2, of a shared 8-core
+machine, so the times are upper bounds. The RTL is the same on the first
+three commits, and a unit's constraints changed between them only where the
+table below says so. Between dbf3109 and 9770a9e only the framer's RTL
+changed, and that call laid it out again. Commit fde5594 changed only the
+constraints of ``paddr`` and ``pwdata``.
 
 .. list-table:: Calls of ``make pnr``
    :header-rows: 1
@@ -922,6 +926,10 @@ laid it out again.
      - Both pass. The framer has its split position tests (section
        "Results" of synthesis, run 12), and the row assembler joins the
        units.
+   * - fde5594
+     - ``imt_regs``
+     - 54 s
+     - Passes with ``paddr`` and ``pwdata`` in the APB group.
 
 Commit 242f40a brought the connection budgets, and dbf3109 added the rows of
 ``siso_out_dec``, ``cnd_eob``, ``cnd_blk_*`` and ``frm_sob``, which changed
@@ -941,8 +949,8 @@ constraints changed.
    * - ``imt_regs``
      - -335.4
      - ``rst_n`` to ``prdata[30]``
-     - +160.0
-     - To ``prdata[6]``
+     - +118.6
+     - To ``irq_status_q[5]``
    * - ``imt_tx``
      - -1,189.8
      - ``tx_in_sob`` to ``ev_tx_sync_err``
