@@ -1343,6 +1343,15 @@ the synthesis memory limit for them. No receiver unit has been laid out.
      - 287,835
      - none failing; the worst path ends at the outlier bound of the phase
        search's decision (X)
+   * - 9
+     - -4.1
+     - -4.1
+     - -181
+     - 2,014,857
+     - 278,454
+     - 287,679
+     - one endpoint of the product stage of the phase search's derotation
+       (Y)
 
 Between the runs the failing paths were pipelined in the RTL: the phase
 search's rotations and metrics, the adaptation's gradient products and
@@ -1378,3 +1387,15 @@ failing path, so synthesis's own variation from unrelated RTL changes is of
 that order, and the margin must be checked again after every RTL change.
 Each of the two runs took 3 to 5 minutes on 4 threads, with a peak of
 4.5 GB.
+
+Run 9, on commit fde5594, has the receiver RTL of run 8 and the port budgets
+of section "Constraints" (70% of the period by default, the APB request and
+response ports at 35%). It misses the clock by 4.1 ps at one endpoint of the
+derotation's product stage (Y), a path that runs 6 and 8 also had near the
+top, so the miss lies within the variation between runs. Its layout estimate
+of -181 ps is set by the APB response from ``pwdata`` to ``pslverr``, which
+the estimate starts from the clock at the port rather than at a register,
+and the next estimate, -117 ps, is in the adaptation's tap windows. It took
+132 s on 2 threads with a peak of 3,991 MB. An earlier run on the same RTL,
+before ``paddr`` and ``pwdata`` joined the APB group, missed by 426.4 ps on
+the path from ``pwdata`` to ``pslverr`` alone.
