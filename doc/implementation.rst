@@ -1391,8 +1391,8 @@ Each of the two runs took 3 to 5 minutes on 4 threads, with a peak of
 Run 9, on commit fde5594, has the receiver RTL of run 8 and the port budgets
 of section "Constraints" (70% of the period by default, the APB request and
 response ports at 35%). It misses the clock by 4.1 ps at one endpoint of the
-derotation's product stage (Y), a path that runs 6 and 8 also had near the
-top, so the miss lies within the variation between runs. Its layout estimate
+derotation's product stage (Y), the stage on which runs 5 and 6 failed, and
+the miss lies within the variation between runs. Its layout estimate
 of -181 ps is set by the APB response from ``pwdata`` to ``pslverr``, which
 the estimate starts from the clock at the port rather than at a register,
 and the next estimate, -117 ps, is in the adaptation's tap windows. It took

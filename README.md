@@ -165,9 +165,9 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Formal proofs | proved or bounded with depth | 4 proved (the framer's lock state among them), transmit FIFO bounded to 64 and 40 cycles | `make formal` |
 | Mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 23 killed, 6 proved equivalent, 1 waived (M30) | `make mutants` |
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
-| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a) | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
+| Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a); in the CI run of commit 30dbce2, with the rival rule and its tests, every FEC unit 97.9% or more of lines and 100.0% of branch arms, 99.6% of lines and 98.9% of branch arms over the FEC and the receiver, every required cover-point row hit | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 201 to 459 cycles/s with compile in the two 2-processor CI runs of this README (top_long: 206,249 cycles in 450 s and 497 s; top_long_s1 to s4: 42,411 to 43,435 cycles in 111 s to 211 s each) | `make test` (top_long, top_long_s1 to s4) |
-| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver's tests, its coverage runs and proofs and the CI cuts, `.ci/run` on a clean clone of commit 13d715f with an empty HOME took 5,041 s (84 minutes, 9,617 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors ran other work. On 8 processors only the earlier commit 36af95e was measured on an idle machine, 1,698 s (28 minutes) in its landing CI; commit 52acdc2, which adds the last pilot change and documents to 13d715f, took 1,911 s (32 minutes, every step passed) on 6 processors (`taskset -c 2-7`) while processors 0 and 1 finished the run above. | `make ci` |
+| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver's tests, its coverage runs and proofs and the CI cuts, `.ci/run` on a clean clone of commit 13d715f with an empty HOME took 5,041 s (84 minutes, 9,617 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors ran other work. On 8 processors only the earlier commit 36af95e was measured on an idle machine, 1,698 s (28 minutes) in its landing CI; commit 52acdc2, which adds the last pilot change and documents to 13d715f, took 1,911 s (32 minutes, every step passed) on 6 processors (`taskset -c 2-7`) while processors 0 and 1 finished the run above. The CI run of commit 30dbce2 (the rival rule and its tests) took 2,270 s (38 minutes, every step passed) on 8 processors while layout and synthesis jobs shared the machine. | `make ci` |
 
 These 2-processor CI runs printed the step times below, as wall and processor
 seconds. The two lanes run side by side, so the total is less than the sum of
