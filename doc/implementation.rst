@@ -261,9 +261,9 @@ synchronized reset and is timed like any other input.
 Results
 -------
 
-The full design was synthesized twelve times with ``make synth``, the first
-two on 8 threads, the next seven on 4, 4, 6, 4, 4, 4 and 4 threads and runs
-10 to 12 on 3, and
+The full design was synthesized thirteen times with ``make synth``, the
+first two on 8 threads, the next seven on 4, 4, 6, 4, 4, 4 and 4 threads and
+runs 10 to 13 on 3, and
 every unit alone with ``tools/synth_top.sh UNIT LIST`` on 3 or 4 threads. The
 machine was running other jobs during these runs, at a load of 30 to 60 on 8
 cores for runs 1 to 7 and of 4 to 16 for runs 8 and 9, so the runtimes are
@@ -286,6 +286,7 @@ the RTL, never by relaxing the clock.
      - Run 10
      - Run 11
      - Run 12
+     - Run 13
    * - Worst slack (ps)
      - -225.3
      - -103.2
@@ -299,6 +300,7 @@ the RTL, never by relaxing the clock.
      - +161.8
      - -23.5
      - +157.9
+     - +229.9
    * - TNS (ps)
      - -8,728.8 over 91 endpoints
      - -2,145.8 over 43 endpoints
@@ -311,6 +313,7 @@ the RTL, never by relaxing the clock.
      - 0
      - 0
      - -317.2 over 44 endpoints
+     - 0
      - 0
    * - Layout estimate (ps)
      - -91
@@ -325,6 +328,7 @@ the RTL, never by relaxing the clock.
      - -60
      - +41
      - +20
+     - -127
    * - Cells
      - 2,806,247
      - 2,808,848
@@ -338,6 +342,7 @@ the RTL, never by relaxing the clock.
      - 2,848,159
      - 2,847,814
      - 2,851,428
+     - 2,851,956
    * - Flops
      - 644,198
      - 644,589
@@ -351,7 +356,9 @@ the RTL, never by relaxing the clock.
      - 654,408
      - 654,418
      - 654,418
+     - 654,418
    * - Macros
+     - 12
      - 12
      - 12
      - 12
@@ -377,6 +384,7 @@ the RTL, never by relaxing the clock.
      - 431,939.3
      - 432,216.6
      - 431,988.6
+     - 432,218.0
    * - Runtime (s)
      - 880
      - 588
@@ -390,6 +398,7 @@ the RTL, never by relaxing the clock.
      - 288
      - 222
      - 225
+     - 161
    * - Peak memory (MB)
      - 7,277
      - 7,706
@@ -403,6 +412,7 @@ the RTL, never by relaxing the clock.
      - 7,686
      - 7,596
      - 7,533
+     - 7,005
 
 The macros are the twelve ``fakeram7_64x256`` instances. Run 1 failed in
 ``imt_llr_cond``, whose lane masks were then registered one stage earlier and
@@ -538,6 +548,17 @@ register-to-output path from ``u_tx.tx_slot_q`` to ``tx_in_eob``, and the
 path from the slot counter through a bank and the rotator into a SISO lane
 keeps +35.7 ps. Run 12 took 225 s on 3 threads with a peak of 7,533 MB.
 
+Run 13, on commit fde5594, has the RTL of run 12, and ``paddr`` and
+``pwdata`` join the APB ports at 35% of the period. It meets the clock with
++229.9 ps and no failing endpoint, from ``rx_in_erase`` to the erase count
+of the framer's delay line. Its layout estimate of -127 ps is on the
+register-to-output path from ``u_out.rx_out_eob`` to ``rx_out_eob``, which
+has no logic: the estimate starts the register one estimated clock tree after
+the edge but counts the output delay from the clock at the port, as for run
+10. The next estimates are +30.8 ps (``align_q`` to ``prdata``) and +44.9 ps
+(``tx_slot_q`` to ``tx_in_eob``). Run 13 took 161 s on 3 threads with a peak
+of 7,005 MB.
+
 .. list-table:: Units alone
    :header-rows: 1
 
@@ -651,7 +672,7 @@ Failing paths
        ``u_rx_framer.u_line.mark_sob_off_s4``, 44 endpoints
      - -23.5
 
-Runs 5 to 10 and run 12 have no failing path. The fixes are described
+Runs 5 to 10, 12 and 13 have no failing path. The fixes are described
 under "Results".
 
 Layout

@@ -158,7 +158,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | All-zero payload from every one of the 128 start rows, one LLR magnitude and magnitudes drawn from 1 to 15 per position | true phase within three drops | every row, at most three drops (row 0 none, rows 1 to 120 three, 121 to 124 two, 125 to 127 one), then clean all-zero blocks | `make test` (top_zero_rows0 to 7, top_zero_vary0 to 7) |
 | Copy of the alignment word at one place in every block, random data elsewhere | copies' phase left, sent payloads exact and clean | one drop in each of 10 draws from acquisition and 6 after a loss of lock, then the true phase with exact, clean payloads | `make test` (top_copy_acquire, top_copy_relock) |
 | Noisy true phase, random payload, reset settings | no drop | no loss of lock over a run of 8 or more uncorrectable blocks at 3.5 dB | `make test` (top_noisy_hold) |
-| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +157.9 ps, TNS 0, 2,851,428 cells, 654,418 flops, 431,989 um², layout estimate +20 ps (run 12, commit 9770a9e) | `make synth` |
+| Worst setup slack, full design, 400 MHz, ASAP7 slow corner | 0 ps or more | +229.9 ps, TNS 0, 2,851,956 cells, 654,418 flops, 432,218 um² (run 13, commit fde5594); layout estimate -127 ps on the register-to-output path of `rx_out_eob`, which has no logic and which the estimate counts from the clock at the port, as the implementation notes explain; run 12 on the same RTL gave +157.9 ps and an estimate of +20 ps | `make synth` |
 | Layout, eleven units (SISO lane, working-block bank, row assembler, input buffer, output-buffer slot, framer, conditioner, iteration control, output unit, transmitter, registers) | all nets routed, no DRC, no negative setup or hold slack at WC and BC, with budgets that add up for every connection | all eleven pass under the 70% default port budget and the per-connection budgets of the constraints, worst WC setup +13.3 ps (row assembler), worst hold +3.5 ps (framer, BC); four calls on 3 threads (all ten units in 20 minutes on 90db8ef, which missed six under the uniform budget; six in 14 minutes on 242f40a; three in 9 minutes on dbf3109; framer and row assembler in 7 minutes on 9770a9e). The working blocks as one block did not place (known issues) | `make pnr` |
 | Routed netlists equal to the RTL | every laid-out unit | all eleven proved | `make pnr` |
 | Gate-level top_smoke and start from X, full synthesized netlist | pass, every control output known | both pass (31 s and 29 s, 4.1 GB), on the netlist of run 12 | `make gate` |
