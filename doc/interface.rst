@@ -247,6 +247,23 @@ cycles R and R + 1, where R is the cycle of that block's word 0 on rx_out:
   order after the start of that block, among the markers already evaluated
   at that point, or failing that the first match found afterwards.
 
+With LOCK_COUNT = 1 the framer locks at that candidate at once. The candidate
+lies inside the block flagged lock-lost, or inside the block that ended with
+the last accepted word, so its own block is never framed, and the first framed
+block of the new lock starts 16,384 positions after the candidate. This holds
+also when the candidate's block starts in the last word accepted before the
+drop. A write to ALIGN_LO, ALIGN_HI or FRAMER that applies to the word
+accepted in cycle R + 1 finds the framer locked again and leaves the new lock
+in place.
+
+So a wrong phase is left for the next phase in stream order. On a clean
+channel an all-zero payload reaches the true phase after at most three drops,
+and a payload with a copy of the alignment word at one place in every block
+and random data elsewhere after at most one. The chapter "Framer
+and conditioner", section "Cases the interface leaves open", settles which
+block a drop flags, a drop that relocks at once, and lock changes in the
+three words before a drop.
+
 A random payload gives a rival by chance in about 4.5e-6 of the blocks at the
 default THRESHOLD of 8, so uncorrectable blocks at the true phase near the
 decoder's threshold do not drop lock. A THRESHOLD far above 8 makes chance
@@ -267,23 +284,6 @@ the word in row 0. Every block framed there is clean and its payload is
 wrong, so it is never counted and the phase is never left. No rule of the
 framer can tell two valid framings of one stream apart. Such payloads must be
 kept off the link, for example by a scrambler upstream.
-
-With LOCK_COUNT = 1 the framer locks at that candidate at once. The candidate
-lies inside the block flagged lock-lost, or inside the block that ended with
-the last accepted word, so its own block is never framed, and the first framed
-block of the new lock starts 16,384 positions after the candidate. This holds
-also when the candidate's block starts in the last word accepted before the
-drop. A write to ALIGN_LO, ALIGN_HI or FRAMER that applies to the word
-accepted in cycle R + 1 finds the framer locked again and leaves the new lock
-in place.
-
-So a wrong phase is left for the next phase in stream order. On a clean
-channel an all-zero payload reaches the true phase after at most three drops,
-and a payload with a copy of the alignment word at one place in every block
-and random data elsewhere after at most one. The chapter "Framer
-and conditioner", section "Cases the interface leaves open", settles which
-block a drop flags, a drop that relocks at once, and lock changes in the
-three words before a drop.
 
 Settings
 ~~~~~~~~
