@@ -167,7 +167,7 @@ made on a shared 8-core machine, so their times are upper bounds.
 | Deliberate framer test bugs | each caught | 2 of 2 caught | `make mutants` |
 | Line and branch coverage, test-plan cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 100.0% of branch arms, 99.9% and 100.0% in all, all 73 required cover-point rows hit, 48 of 48 runs passed and merged, on the release RTL (commit 6c662ea); in CI, 40 runs without the repeated all-zero runs gave the same 869 of 870 lines and 628 of 628 branch arms, with every cover-point row hit (commit cb5061a); in the CI run of commit 30dbce2, with the rival rule and its tests, every FEC unit 97.9% or more of lines and 100.0% of branch arms, 99.6% of lines and 98.9% of branch arms over the FEC and the receiver, every required cover-point row hit | `make coverage-full`, then called `make coverage`, and `make coverage` in CI (1,522 s on 4 jobs of a shared machine; 803 s on 8 cores in the CI run of 3670707, with the same figures) |
 | Simulation speed, full design | | 201 to 459 cycles/s with compile in the two 2-processor CI runs of this README (top_long: 206,249 cycles in 450 s and 497 s; top_long_s1 to s4: 42,411 to 43,435 cycles in 111 s to 211 s each) | `make test` (top_long, top_long_s1 to s4) |
-| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver's tests, its coverage runs and proofs and the CI cuts, `.ci/run` on a clean clone of commit 13d715f with an empty HOME took 5,041 s (84 minutes, 9,617 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors ran other work. On 8 processors only the earlier commit 36af95e was measured on an idle machine, 1,698 s (28 minutes) in its landing CI; commit 52acdc2, which adds the last pilot change and documents to 13d715f, took 1,911 s (32 minutes, every step passed) on 6 processors (`taskset -c 2-7`) while processors 0 and 1 finished the run above. The CI run of commit 30dbce2 (the rival rule and its tests) took 2,270 s (38 minutes, every step passed) on 8 processors while layout and synthesis jobs shared the machine. | `make ci` |
+| CI wall time, all CI targets | half an hour on 8 processors, 100 minutes on 2 | With the receiver's tests, its coverage runs and proofs and the CI cuts, `.ci/run` on a clean clone of commit 13d715f with an empty HOME took 5,041 s (84 minutes, 9,617 processor seconds, every step passed) on 2 processors (`taskset -c 0,1`, 2 jobs from `nproc`) while the other six processors ran other work. On 8 processors only the earlier commit 36af95e was measured on an idle machine, 1,698 s (28 minutes) in its landing CI; commit 52acdc2, which adds the last pilot change and documents to 13d715f, took 1,911 s (32 minutes, every step passed) on 6 processors (`taskset -c 2-7`) while processors 0 and 1 finished the run above. The CI run of commit 30dbce2 (the rival rule and its tests) took 2,270 s (38 minutes, every step passed) on 8 processors while layout and synthesis jobs shared the machine, and `.ci/run` on a clean clone of commit e3bdf40 (all RTL, tests and constraints of this landing) with an empty HOME took 1,165 s (19 minutes, 139 tests passed, every step passed) on 8 otherwise idle processors. The 2-processor time of this landing was not measured. | `make ci` |
 
 These 2-processor CI runs printed the step times below, as wall and processor
 seconds. The two lanes run side by side, so the total is less than the sum of
@@ -209,7 +209,7 @@ processors, so its wall time did not fall.
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI time on 8 idle processors not measured for this landing | The 2-processor limit is met (84 minutes on commit 13d715f). The last idle 8-processor measurement is of commit 36af95e (28 minutes), before the receiver's coverage runs and proofs joined; a 6-processor run of this landing's commit took 32 minutes (1,911 s) while it shared the machine with the 2-processor run for its first 24 minutes, so the half hour on 8 processors is likely but not shown. The equivalence proofs of M16 and M29 still take most of that step, and the C++ compile of the FEC's top-level coverage build is its longest single job. |
+| CI time on 2 processors not measured for this landing | The last 2-processor measurement is of commit 13d715f (84 minutes against the limit of 100). This landing adds the framer's drop tests (about 2,300 processor seconds in `make test`). Its 8-processor run of commit e3bdf40 took 1,165 s of wall time and about 6,800 processor seconds over all steps, so the 2-processor limit is likely met but not shown. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
 | Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
 | A payload can make a wrong phase a valid block | A copy of the alignment word at row 8, column 0 of an otherwise all-zero payload makes the phase of row 127 an exact codeword carrying the word. The framer can settle there, and every block is then clean with a wrong payload. No framer rule can tell two valid framings apart, so such payloads must be kept off the link, for example by a scrambler upstream (interface specification, "Frame quality drop"). |
