@@ -209,7 +209,7 @@ processors, so its wall time did not fall.
 | Item | Reason |
 |---|---|
 | Blocks with one erasure burst of more than 99 positions are never clean | On a clean channel their payload is exact (`top_erasure`), but they are reported low-confidence. In noise, a burst that wipes two rows led to wrong blocks reported clean in 147 of 20,000 blocks at 4.5 dB, and runs of 100 to 131 positions in 7 of 30,000, so the column rule flags every run of more than 131 positions and ERASE_LIMIT resets to 99. Raising ERASE_LIMIT to 131 keeps bursts of up to 6 erase flags clean, at the cost of those rates. |
-| CI time on 2 processors not measured for this landing | The last 2-processor measurement is of commit 13d715f (84 minutes against the limit of 100). This landing adds the framer's drop tests (about 2,300 processor seconds in `make test`). Its 8-processor run of commit e3bdf40 took 1,165 s of wall time and about 6,800 processor seconds over all steps, so the 2-processor limit is likely met but not shown. |
+| CI time on 2 processors not measured for this landing | The last 2-processor measurement is of commit 13d715f (84 minutes against the limit of 100). This landing adds eleven drop tests to `make test`, which took 41 s to 354 s each as single jobs on a shared machine. Its 8-processor run of commit e3bdf40 took 1,165 s of wall time and about 6,800 processor seconds over all steps, so the 2-processor limit is likely met but not shown. |
 | Throughput runs shortened in CI | To keep CI within its time, `make test` runs top_long_s1 to top_long_s4 for 400 blocks each instead of 2,000. top_long still runs the 2,000 blocks at the reset settings, and the shorter runs check at each other setting that no input cycle is dropped and every framed block comes out once and in order. `make long` runs all five for 2,000 blocks. |
 | Coverage leaves out repeated runs | To keep CI within its time, `make coverage` leaves out top_zero_rows1 to top_zero_rows7 and top_zero_mag4, which repeat the wrong-phase exits of top_zero_rows0 at other start rows and take no line or branch arm that the other runs miss. Their cover points are read from their runs in `make test`. It also leaves out seeds 2 and 3 of the framer and SISO unit tests, which in Verilator hit exactly the points of seed 1 and took 560 s of run time in the 2-processor CI run of 36af95e; counted again from that run's data without them, the figures (869 of 870 lines, 628 of 628 branch arms) and every cover-point row were the same. All of these still run in `make test`, and `make coverage-full` runs them all. |
 | A payload can make a wrong phase a valid block | A copy of the alignment word at row 8, column 0 of an otherwise all-zero payload makes the phase of row 127 an exact codeword carrying the word. The framer can settle there, and every block is then clean with a wrong payload. No framer rule can tell two valid framings apart, so such payloads must be kept off the link, for example by a scrambler upstream (interface specification, "Frame quality drop"). |
