@@ -20,14 +20,18 @@ sdc=${SYNTH_SDC:-$root/syn/imt_top.sdc}
 out_dir=$BUILD_DIR/synth/$top
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro=fakeram7_64x256
+near_ps=${SYNTH_NEAR_PS:-100}
+near_limit=1000000
 
 fail() {
   echo "synth: $top: FAILED: $*" >&2
   exit 1
 }
 
+[[ $near_ps =~ ^[0-9]+(\.[0-9]+)?$ ]] || fail "SYNTH_NEAR_PS must be a margin in ps, not '$near_ps'"
+
 mkdir -p "$out_dir"
-rm -f "$out_dir"/{run.tcl,run.log,run.json,netlist.v,summary.txt,results.rpt,estimate.rpt,paths.rpt,endpoints.rpt,cells.rpt,sources.f,libs.txt}
+rm -f "$out_dir"/{run.tcl,run.log,run.json,netlist.v,summary.txt,results.rpt,estimate.rpt,paths.rpt,endpoints.rpt,near.rpt,cells.rpt,sources.f,libs.txt}
 rm -rf "$out_dir/stages"
 
 # Flatten the file list
@@ -97,13 +101,14 @@ printf '%s\n' "${libs[@]}" > "$out_dir/libs.txt"
     echo "synthesize"
   fi
   echo "write_netlist $out_dir/netlist.v"
-  for section in results estimate paths endpoints cells; do
+  for section in results estimate paths endpoints near cells; do
     echo "puts \"@@section $section\""
     case $section in
       results)   echo "report_results" ;;
       estimate)  echo "report_estimate -path_count 5" ;;
       paths)     echo "report_checks -path_count 10" ;;
       endpoints) echo "report_checks -path_count 200 -slack_max 0 -format end" ;;
+      near)      echo "report_checks -path_count $near_limit -slack_max $near_ps -format end" ;;
       cells)     echo "report_cell_usage" ;;
     esac
   done
@@ -136,7 +141,7 @@ awk -v dir="$out_dir" '
 # estimate, and FLOW-040 says so
 no_logic=0
 grep -q 'FLOW-040\].*no timed path has logic on it' "$out_dir/run.log" && no_logic=1
-for section in results estimate paths cells; do
+for section in results estimate paths near cells; do
   [ "$section" = estimate ] && [ "$no_logic" -eq 1 ] && continue
   [ -s "$out_dir/$section.rpt" ] || fail "report section $section is missing"
 done
@@ -164,6 +169,20 @@ est=$(sed -nE 's/.*FLOW-040\].*clock of [0-9.]+ ps is (met with ([0-9.]+) ps to 
 macros=$(grep -c "^ *$macro " "$out_dir/netlist.v" || true)
 failing=$(grep -c '^Endpoint' "$out_dir/endpoints.rpt" || true)
 
+# Check the near-critical list
+# A report option that is not understood only warns, so the list is checked
+# against the margin and the worst slack rather than trusted.
+near=$(grep -c '^Endpoint' "$out_dir/near.rpt" || true)
+[ "$near" -lt "$near_limit" ] || fail "the near-critical list reached $near_limit endpoints and may be cut"
+awk -v margin="$near_ps" -v wns="$wns" '
+  /^Endpoint/ {
+    count++
+    if (!match($0, /, slack -?[0-9.]+,/)) bad = 1
+    else if (substr($0, RSTART + 8, RLENGTH - 9) + 0 > margin) bad = 1
+  }
+  END { exit bad || (wns != "none" && wns + 0 <= margin && count == 0) }
+' "$out_dir/near.rpt" || fail "near-critical list does not match the margin of $near_ps ps"
+
 # Report the summary
 {
   echo "top                  $top"
@@ -180,6 +199,8 @@ failing=$(grep -c '^Endpoint' "$out_dir/endpoints.rpt" || true)
   echo "peak_memory_mb       $peak"
   echo "threads              $threads"
   echo "failing_endpoints    $failing"
+  echo "near_endpoints       $near within $near_ps ps"
 } > "$out_dir/summary.txt"
 sed "s/^/synth: $top: /" "$out_dir/summary.txt"
 echo "synth: $top: worst paths in $out_dir/paths.rpt, failing endpoints in $out_dir/endpoints.rpt"
+echo "synth: $top: endpoints within $near_ps ps in $out_dir/near.rpt"
