@@ -166,13 +166,76 @@ module imt_crx_bps_decide (
   // is formed while the word before it is decided, so the multiply stays out of the mean loop.
   assign bps_limit = interval_start_s6 ? bps_cfg_limit_q : bps_limit_q;
   assign bps_limit_next = interval_end_s6 ? bps_cfg_limit_q : bps_limit;
-  assign bps_bound_next = bps_limit_next_q * bps_mean_q + FLOOR;
   assign bps_scaled_min = {{(PROD_W - WORD_W - SCALE) {1'b0}}, bps_min_s7, {SCALE{1'b0}}};
   assign bps_outlier = bps_words_q[1] && bps_scaled_min > bps_bound_q;
   assign bps_clipped = bps_outlier ? bps_bound_q[SCALE+WORD_W-1:SCALE] : bps_min_s7;
   assign bps_mean_next = bps_words_q == 2'd0
       ? {bps_min_s7, {CRX_BPS_MEAN_SHIFT{1'b0}}}
       : bps_mean_q - (bps_mean_q >> CRX_BPS_MEAN_SHIFT) + {{(MEAN_W - WORD_W) {1'b0}}, bps_clipped};
+
+  // Size the rows of the bound
+  localparam integer ROWS = LIMIT_W;
+  localparam integer ROWS_W = ROWS * PROD_W;
+  localparam integer LOW_W = 15;
+  localparam integer HIGH_W = PROD_W - LOW_W;
+
+  reg     [  ROWS_W-1:0] bps_rows;
+  wire    [6*PROD_W-1:0] bps_level1;
+  wire    [4*PROD_W-1:0] bps_level2;
+  wire    [3*PROD_W-1:0] bps_level3;
+  wire    [2*PROD_W-1:0] bps_level4;
+  wire    [     LOW_W:0] bps_low_sum;
+  (* keep *)
+  wire    [  HIGH_W-1:0] bps_high_no_carry;
+  (* keep *)
+  wire    [  HIGH_W-1:0] bps_high_carry;
+  integer                row;
+
+  // Add three rows into a sum row and a carry row
+  function automatic [2*PROD_W-1:0] compress;
+    input [3*PROD_W-1:0] three_rows;
+    reg [PROD_W-1:0] a, b, c;
+    begin
+      a = three_rows[0+:PROD_W];
+      b = three_rows[PROD_W+:PROD_W];
+      c = three_rows[2*PROD_W+:PROD_W];
+      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+    end
+  endfunction
+
+  // Form the partial products of the bound
+  // The product is written out because synthesis recoded the mean and put a slow select decode
+  // on the path from the mean register. The limit is the multiplier here, so the mean reaches
+  // the adder tree through AND gates alone. FLOOR has no bits below MEAN_W and fills the free
+  // top of the first row.
+  always @(*) begin
+    for (row = 0; row < ROWS; row = row + 1) begin
+      bps_rows[row*PROD_W+:PROD_W] = {{(PROD_W - MEAN_W) {1'b0}},
+                                      {MEAN_W{bps_limit_next_q[row]}} & bps_mean_q} << row;
+    end
+    bps_rows[PROD_W-1:0] = bps_rows[PROD_W-1:0] | FLOOR;
+  end
+
+  // Reduce eight rows to two
+  assign bps_level1 = {
+    bps_rows[6*PROD_W+:2*PROD_W],
+    compress(bps_rows[3*PROD_W+:3*PROD_W]),
+    compress(bps_rows[0+:3*PROD_W])
+  };
+  assign bps_level2 = {compress(bps_level1[3*PROD_W+:3*PROD_W]), compress(bps_level1[0+:3*PROD_W])};
+  assign bps_level3 = {bps_level2[3*PROD_W+:PROD_W], compress(bps_level2[0+:3*PROD_W])};
+  assign bps_level4 = compress(bps_level3);
+
+  // Add the last two rows
+  // The high part is added for both carries and chosen by the low carry, with the split where
+  // both halves settle together. The two high sums are kept apart, because synthesis otherwise
+  // folds the choice back into one ripple chain over the whole width.
+  assign bps_low_sum = {1'b0, bps_level4[0+:LOW_W]} + {1'b0, bps_level4[PROD_W+:LOW_W]};
+  assign bps_high_no_carry = bps_level4[LOW_W+:HIGH_W] + bps_level4[PROD_W+LOW_W+:HIGH_W];
+  assign bps_high_carry = bps_level4[LOW_W+:HIGH_W] + bps_level4[PROD_W+LOW_W+:HIGH_W] + 1'b1;
+  assign bps_bound_next = {
+    bps_low_sum[LOW_W] ? bps_high_carry : bps_high_no_carry, bps_low_sum[LOW_W-1:0]
+  };
 
   // Register the setting once, and form the limit of the word after the one entering stage 7
   always @(posedge clk or negedge rst_n) begin
