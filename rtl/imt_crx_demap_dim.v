@@ -54,6 +54,69 @@ module imt_crx_demap_dim (
     end
   end
 
+  // Add three rows into a sum row and a carry row, returned as {carry, sum}
+  function [2*PART_LO_W-1:0] compress;
+    input [3*PART_LO_W-1:0] rows;
+    reg [PART_LO_W-1:0] a;
+    reg [PART_LO_W-1:0] b;
+    reg [PART_LO_W-1:0] c;
+    begin
+      a = rows[0+:PART_LO_W];
+      b = rows[PART_LO_W+:PART_LO_W];
+      c = rows[2*PART_LO_W+:PART_LO_W];
+      compress = {
+        (a[PART_LO_W-2:0] & b[PART_LO_W-2:0])
+            | (a[PART_LO_W-2:0] & c[PART_LO_W-2:0])
+            | (b[PART_LO_W-2:0] & c[PART_LO_W-2:0]),
+        1'b0,
+        a ^ b ^ c
+      };
+    end
+  endfunction
+
+  // Multiply a magnitude by one part of the scale
+  // The rows take the scale straight from its register and a tree of 3:2 compressors
+  // leaves one carry chain. A plain multiply lets synthesis recode the shared scale once
+  // and drive every product from that decode, which left too little margin at 400 MHz.
+  function [PART_LO_W-1:0] scale_product;
+    input [CRX_DEM_MAG_W-1:0] mag;
+    input [SCALE_LO_W-1:0] scale;
+    reg [CRX_DEM_MAG_W*PART_LO_W-1:0] rows;
+    reg [7*PART_LO_W-1:0] level1;
+    reg [5*PART_LO_W-1:0] level2;
+    reg [4*PART_LO_W-1:0] level3;
+    reg [3*PART_LO_W-1:0] level4;
+    reg [2*PART_LO_W-1:0] level5;
+    integer row;
+    begin
+      // Gate the scale with each magnitude bit
+      for (row = 0; row < CRX_DEM_MAG_W; row = row + 1) begin
+        rows[row*PART_LO_W+:PART_LO_W] = {
+          {(PART_LO_W - SCALE_LO_W) {1'b0}}, scale & {SCALE_LO_W{mag[row]}}
+        } << row;
+      end
+
+      // Reduce ten rows to two
+      level1 = {
+        rows[9*PART_LO_W+:PART_LO_W],
+        compress(rows[6*PART_LO_W+:3*PART_LO_W]),
+        compress(rows[3*PART_LO_W+:3*PART_LO_W]),
+        compress(rows[0+:3*PART_LO_W])
+      };
+      level2 = {
+        level1[6*PART_LO_W+:PART_LO_W],
+        compress(level1[3*PART_LO_W+:3*PART_LO_W]),
+        compress(level1[0+:3*PART_LO_W])
+      };
+      level3 = {level2[3*PART_LO_W+:2*PART_LO_W], compress(level2[0+:3*PART_LO_W])};
+      level4 = {level3[3*PART_LO_W+:PART_LO_W], compress(level3[0+:3*PART_LO_W])};
+      level5 = compress(level4);
+
+      // Resolve the last two rows
+      scale_product = level5[0+:PART_LO_W] + level5[PART_LO_W+:PART_LO_W];
+    end
+  endfunction
+
   // Scale in two partial products
   // The product is split at bit 9 of the scale and summed a stage later, because one
   // 10x17 multiply with its final carry chain does not fit a cycle in the full design.
@@ -64,13 +127,25 @@ module imt_crx_demap_dim (
   reg [PART_HI_W-1:0] d2_amp_hi;
   reg d2_amp_neg;
 
+  wire [SCALE_LO_W-1:0] scale_lo_d1 = d1_scale[SCALE_LO_W-1:0];
+  wire [SCALE_LO_W-1:0] scale_hi_d1 = {
+    {(SCALE_LO_W - SCALE_HI_W) {1'b0}}, d1_scale[CRX_DEM_SCALE_W-1:SCALE_LO_W]
+  };
+  wire [PART_LO_W-1:0] sign_lo_d1 = scale_product(d1_sign_mag, scale_lo_d1);
+  wire [PART_LO_W-1:0] amp_lo_d1 = scale_product(d1_amp_mag, scale_lo_d1);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The high products are one bit narrower than the rows
+  wire [PART_LO_W-1:0] sign_hi_d1 = scale_product(d1_sign_mag, scale_hi_d1);
+  wire [PART_LO_W-1:0] amp_hi_d1 = scale_product(d1_amp_mag, scale_hi_d1);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (d1_valid) begin
-      d2_sign_lo  <= d1_sign_mag * d1_scale[SCALE_LO_W-1:0];
-      d2_sign_hi  <= d1_sign_mag * d1_scale[CRX_DEM_SCALE_W-1:SCALE_LO_W];
+      d2_sign_lo  <= sign_lo_d1;
+      d2_sign_hi  <= sign_hi_d1[PART_HI_W-1:0];
       d2_sign_neg <= d1_sign_neg;
-      d2_amp_lo   <= d1_amp_mag * d1_scale[SCALE_LO_W-1:0];
-      d2_amp_hi   <= d1_amp_mag * d1_scale[CRX_DEM_SCALE_W-1:SCALE_LO_W];
+      d2_amp_lo   <= amp_lo_d1;
+      d2_amp_hi   <= amp_hi_d1[PART_HI_W-1:0];
       d2_amp_neg  <= d1_amp_neg;
     end
   end
