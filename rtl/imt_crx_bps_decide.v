@@ -33,6 +33,11 @@ module imt_crx_bps_decide (
   localparam integer FLOOR_INT = CRX_BPS_FLOOR << SCALE;
   localparam [LIMIT_W+MEAN_W-1:0] FLOOR = FLOOR_INT[LIMIT_W+MEAN_W-1:0];
   localparam [IDX_W-1:0] HALF_QUARTER = CRX_BPS_STEP_MAX[IDX_W-1:0];
+  localparam integer ROWS = LIMIT_W;
+  localparam integer ROWS_W = ROWS * PROD_W;
+  localparam integer LOW_W = 15;
+  localparam integer HIGH_W = PROD_W - LOW_W;
+  localparam integer COMPRESS_W = PROD_W;
 
   reg     [    SUMS_W-1:0] bps_sum_prev_q;
   reg     [    SUMS_W-1:0] bps_sum_hold_q;
@@ -61,9 +66,22 @@ module imt_crx_bps_decide (
   wire    [    MEAN_W-1:0] bps_mean_next;
   wire    [       B_W-1:0] bps_step;
   wire    [     IDX_W-1:0] bps_u_next;
+  reg     [    ROWS_W-1:0] bps_rows;
+  wire    [  6*PROD_W-1:0] bps_level1;
+  wire    [  4*PROD_W-1:0] bps_level2;
+  wire    [  3*PROD_W-1:0] bps_level3;
+  wire    [  2*PROD_W-1:0] bps_level4;
+  wire    [       LOW_W:0] bps_low_sum;
+  (* keep *)
+  wire    [    HIGH_W-1:0] bps_high_no_carry;
+  (* keep *)
+  wire    [    HIGH_W-1:0] bps_high_carry;
 
   integer                  phase;
   integer                  level;
+  integer                  row;
+
+  `include "imt_crx_compress.vh"
 
   // Hold the sums of the two previous words
   always @(posedge clk or negedge rst_n) begin
@@ -173,36 +191,6 @@ module imt_crx_bps_decide (
       ? {bps_min_s7, {CRX_BPS_MEAN_SHIFT{1'b0}}}
       : bps_mean_q - (bps_mean_q >> CRX_BPS_MEAN_SHIFT) + {{(MEAN_W - WORD_W) {1'b0}}, bps_clipped};
 
-  // Size the rows of the bound
-  localparam integer ROWS = LIMIT_W;
-  localparam integer ROWS_W = ROWS * PROD_W;
-  localparam integer LOW_W = 15;
-  localparam integer HIGH_W = PROD_W - LOW_W;
-
-  reg     [  ROWS_W-1:0] bps_rows;
-  wire    [6*PROD_W-1:0] bps_level1;
-  wire    [4*PROD_W-1:0] bps_level2;
-  wire    [3*PROD_W-1:0] bps_level3;
-  wire    [2*PROD_W-1:0] bps_level4;
-  wire    [     LOW_W:0] bps_low_sum;
-  (* keep *)
-  wire    [  HIGH_W-1:0] bps_high_no_carry;
-  (* keep *)
-  wire    [  HIGH_W-1:0] bps_high_carry;
-  integer                row;
-
-  // Add three rows into a sum row and a carry row
-  function automatic [2*PROD_W-1:0] compress;
-    input [3*PROD_W-1:0] three_rows;
-    reg [PROD_W-1:0] a, b, c;
-    begin
-      a = three_rows[0+:PROD_W];
-      b = three_rows[PROD_W+:PROD_W];
-      c = three_rows[2*PROD_W+:PROD_W];
-      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
-    end
-  endfunction
-
   // Form the partial products of the bound
   // The product is written out because synthesis recoded the mean and put a slow select decode
   // on the path from the mean register. The limit is the multiplier here, so the mean reaches
@@ -219,12 +207,22 @@ module imt_crx_bps_decide (
   // Reduce eight rows to two
   assign bps_level1 = {
     bps_rows[6*PROD_W+:2*PROD_W],
-    compress(bps_rows[3*PROD_W+:3*PROD_W]),
-    compress(bps_rows[0+:3*PROD_W])
+    compress(bps_rows[5*PROD_W+:PROD_W], bps_rows[4*PROD_W+:PROD_W], bps_rows[3*PROD_W+:PROD_W]),
+    compress(bps_rows[2*PROD_W+:PROD_W], bps_rows[PROD_W+:PROD_W], bps_rows[0+:PROD_W])
   };
-  assign bps_level2 = {compress(bps_level1[3*PROD_W+:3*PROD_W]), compress(bps_level1[0+:3*PROD_W])};
-  assign bps_level3 = {bps_level2[3*PROD_W+:PROD_W], compress(bps_level2[0+:3*PROD_W])};
-  assign bps_level4 = compress(bps_level3);
+  assign bps_level2 = {
+    compress(
+        bps_level1[5*PROD_W+:PROD_W], bps_level1[4*PROD_W+:PROD_W], bps_level1[3*PROD_W+:PROD_W]
+    ),
+    compress(bps_level1[2*PROD_W+:PROD_W], bps_level1[PROD_W+:PROD_W], bps_level1[0+:PROD_W])
+  };
+  assign bps_level3 = {
+    bps_level2[3*PROD_W+:PROD_W],
+    compress(bps_level2[2*PROD_W+:PROD_W], bps_level2[PROD_W+:PROD_W], bps_level2[0+:PROD_W])
+  };
+  assign bps_level4 = compress(
+      bps_level3[2*PROD_W+:PROD_W], bps_level3[PROD_W+:PROD_W], bps_level3[0+:PROD_W]
+  );
 
   // Add the last two rows
   // The high part is added for both carries and chosen by the low carry, with the split where

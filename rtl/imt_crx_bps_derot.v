@@ -32,18 +32,9 @@ module imt_crx_bps_derot (
   localparam integer SIGN_WEIGHT = (1 << (MULT_W + 1)) * (((1 << (2 * DIGITS)) - 1) / 3);
   localparam integer BIAS = (1 << (SHIFT - 1)) - SIGN_WEIGHT;
   localparam [SUM_W-1:0] ROW_BIAS = BIAS[SUM_W-1:0];
+  localparam integer COMPRESS_W = SUM_W;
 
-  // Add three rows into a carry-save pair, {carry, sum}
-  function [2*SUM_W-1:0] compress;
-    input [SUM_W-1:0] first;
-    input [SUM_W-1:0] second;
-    input [SUM_W-1:0] third;
-    reg [SUM_W-1:0] majority;
-    begin
-      majority = (first & second) | (first & third) | (second & third);
-      compress = {majority << 1, first ^ second ^ third};
-    end
-  endfunction
+  `include "imt_crx_compress.vh"
 
   // Recode a part into radix-4 Booth digits, {negative, two, one} each
   function [3*DIGITS-1:0] recode;

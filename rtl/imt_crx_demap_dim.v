@@ -32,6 +32,7 @@ module imt_crx_demap_dim (
   localparam [QUOT_W-1:0] QUOT_TOP = QUOT_TOP_VALUE[QUOT_W-1:0];
   localparam signed [SUM_W-1:0] LLR_TOP = CRX_LLR_MAX[SUM_W-1:0];
   localparam signed [SUM_W-1:0] LLR_BOTTOM = LLR_BOTTOM_VALUE[SUM_W-1:0];
+  localparam integer COMPRESS_W = PART_LO_W;
 
   // Distances from the decision thresholds
   wire [CRX_DEM_MAG_W-1:0] value_abs = d0_value[CRX_SYM_W-1] ? -d0_value : d0_value;
@@ -54,25 +55,7 @@ module imt_crx_demap_dim (
     end
   end
 
-  // Add three rows into a sum row and a carry row, returned as {carry, sum}
-  function [2*PART_LO_W-1:0] compress;
-    input [3*PART_LO_W-1:0] rows;
-    reg [PART_LO_W-1:0] a;
-    reg [PART_LO_W-1:0] b;
-    reg [PART_LO_W-1:0] c;
-    begin
-      a = rows[0+:PART_LO_W];
-      b = rows[PART_LO_W+:PART_LO_W];
-      c = rows[2*PART_LO_W+:PART_LO_W];
-      compress = {
-        (a[PART_LO_W-2:0] & b[PART_LO_W-2:0])
-            | (a[PART_LO_W-2:0] & c[PART_LO_W-2:0])
-            | (b[PART_LO_W-2:0] & c[PART_LO_W-2:0]),
-        1'b0,
-        a ^ b ^ c
-      };
-    end
-  endfunction
+  `include "imt_crx_compress.vh"
 
   // Multiply a magnitude by one part of the scale
   // The rows take the scale straight from its register and a tree of 3:2 compressors
@@ -99,18 +82,33 @@ module imt_crx_demap_dim (
       // Reduce ten rows to two
       level1 = {
         rows[9*PART_LO_W+:PART_LO_W],
-        compress(rows[6*PART_LO_W+:3*PART_LO_W]),
-        compress(rows[3*PART_LO_W+:3*PART_LO_W]),
-        compress(rows[0+:3*PART_LO_W])
+        compress(
+            rows[8*PART_LO_W+:PART_LO_W], rows[7*PART_LO_W+:PART_LO_W], rows[6*PART_LO_W+:PART_LO_W]
+        ),
+        compress(
+            rows[5*PART_LO_W+:PART_LO_W], rows[4*PART_LO_W+:PART_LO_W], rows[3*PART_LO_W+:PART_LO_W]
+        ),
+        compress(rows[2*PART_LO_W+:PART_LO_W], rows[PART_LO_W+:PART_LO_W], rows[0+:PART_LO_W])
       };
       level2 = {
         level1[6*PART_LO_W+:PART_LO_W],
-        compress(level1[3*PART_LO_W+:3*PART_LO_W]),
-        compress(level1[0+:3*PART_LO_W])
+        compress(
+            level1[5*PART_LO_W+:PART_LO_W],
+            level1[4*PART_LO_W+:PART_LO_W],
+            level1[3*PART_LO_W+:PART_LO_W]
+        ),
+        compress(level1[2*PART_LO_W+:PART_LO_W], level1[PART_LO_W+:PART_LO_W], level1[0+:PART_LO_W])
       };
-      level3 = {level2[3*PART_LO_W+:2*PART_LO_W], compress(level2[0+:3*PART_LO_W])};
-      level4 = {level3[3*PART_LO_W+:PART_LO_W], compress(level3[0+:3*PART_LO_W])};
-      level5 = compress(level4);
+      level3 = {
+        level2[3*PART_LO_W+:2*PART_LO_W],
+        compress(level2[2*PART_LO_W+:PART_LO_W], level2[PART_LO_W+:PART_LO_W], level2[0+:PART_LO_W])
+      };
+      level4 = {
+        level3[3*PART_LO_W+:PART_LO_W],
+        compress(level3[2*PART_LO_W+:PART_LO_W], level3[PART_LO_W+:PART_LO_W], level3[0+:PART_LO_W])
+      };
+      level5 = compress(level4[2*PART_LO_W+:PART_LO_W], level4[PART_LO_W+:PART_LO_W],
+                        level4[0+:PART_LO_W]);
 
       // Resolve the last two rows
       scale_product = level5[0+:PART_LO_W] + level5[PART_LO_W+:PART_LO_W];

@@ -24,24 +24,9 @@ module imt_crx_nco_derot (
   localparam [8:0] QUARTER_STEPS = 9'd256;
   localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
   localparam [SUM_W-1:0] ROUND_STEP = 1 << SHIFT;
+  localparam integer COMPRESS_W = SUM_W;
 
-  // Add three rows into a sum row and a carry row, returned as {carry, sum}
-  function [2*SUM_W-1:0] compress;
-    input [3*SUM_W-1:0] rows;
-    reg [SUM_W-1:0] a;
-    reg [SUM_W-1:0] b;
-    reg [SUM_W-1:0] c;
-    begin
-      a = rows[0+:SUM_W];
-      b = rows[SUM_W+:SUM_W];
-      c = rows[2*SUM_W+:SUM_W];
-      compress = {
-        (a[SUM_W-2:0] & b[SUM_W-2:0]) | (a[SUM_W-2:0] & c[SUM_W-2:0]) | (b[SUM_W-2:0] & c[SUM_W-2:0]),
-        1'b0,
-        a ^ b ^ c
-      };
-    end
-  endfunction
+  `include "imt_crx_compress.vh"
 
   // Add two rows and an offset on one carry chain, keeping the bits above the rounding point
   function [ROUNDED_W-1:0] add_high;
@@ -54,7 +39,7 @@ module imt_crx_nco_derot (
     reg [  SUM_W-1:0] total;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      rows = compress({offset, second, first});
+      rows = compress(first, second, offset);
       total = rows[0+:SUM_W] + rows[SUM_W+:SUM_W];
       add_high = total[SUM_W-1:SHIFT];
     end
