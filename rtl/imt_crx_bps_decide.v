@@ -35,8 +35,6 @@ module imt_crx_bps_decide (
   localparam [IDX_W-1:0] HALF_QUARTER = CRX_BPS_STEP_MAX[IDX_W-1:0];
   localparam integer ROWS = LIMIT_W;
   localparam integer ROWS_W = ROWS * PROD_W;
-  localparam integer LOW_W = 15;
-  localparam integer HIGH_W = PROD_W - LOW_W;
   localparam integer COMPRESS_W = PROD_W;
 
   reg     [    SUMS_W-1:0] bps_sum_prev_q;
@@ -71,11 +69,6 @@ module imt_crx_bps_decide (
   wire    [  4*PROD_W-1:0] bps_level2;
   wire    [  3*PROD_W-1:0] bps_level3;
   wire    [  2*PROD_W-1:0] bps_level4;
-  wire    [       LOW_W:0] bps_low_sum;
-  (* keep *)
-  wire    [    HIGH_W-1:0] bps_high_no_carry;
-  (* keep *)
-  wire    [    HIGH_W-1:0] bps_high_carry;
 
   integer                  phase;
   integer                  level;
@@ -225,15 +218,7 @@ module imt_crx_bps_decide (
   );
 
   // Add the last two rows
-  // The high part is added for both carries and chosen by the low carry, with the split where
-  // both halves settle together. The two high sums are kept apart, because synthesis otherwise
-  // folds the choice back into one ripple chain over the whole width.
-  assign bps_low_sum = {1'b0, bps_level4[0+:LOW_W]} + {1'b0, bps_level4[PROD_W+:LOW_W]};
-  assign bps_high_no_carry = bps_level4[LOW_W+:HIGH_W] + bps_level4[PROD_W+LOW_W+:HIGH_W];
-  assign bps_high_carry = bps_level4[LOW_W+:HIGH_W] + bps_level4[PROD_W+LOW_W+:HIGH_W] + 1'b1;
-  assign bps_bound_next = {
-    bps_low_sum[LOW_W] ? bps_high_carry : bps_high_no_carry, bps_low_sum[LOW_W-1:0]
-  };
+  assign bps_bound_next = bps_level4[0+:PROD_W] + bps_level4[PROD_W+:PROD_W];
 
   // Register the setting once, and form the limit of the word after the one entering stage 7
   always @(posedge clk or negedge rst_n) begin
