@@ -201,9 +201,12 @@ Pipeline and latency
    * - 8
      - Outlier flag, fine table values, the word turned by its quarter
    * - 9
-     - Products of the fine derotation
+     - The fine derotation of every part as a carry-save pair (radix-4 Booth
+       rows of the turned parts against c and s, and the rounding constant,
+       reduced by 3:2 compressors)
    * - 10
-     - Output word
+     - Output word, rounded from the pair and from the pair less one, which
+       are added side by side, and saturated
 
 Stages 1 to 4 are cycle stages. The hold registers take the word in stage
 4 when the next word reaches stage 4, and the released word then passes
