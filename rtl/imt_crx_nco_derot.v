@@ -23,51 +23,12 @@ module imt_crx_nco_derot (
   localparam integer ROUNDED_W = SUM_W - SHIFT;
   localparam [8:0] QUARTER_STEPS = 9'd256;
   localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
-  localparam [SUM_W-1:0] ROUND_STEP = 1 << SHIFT;
+  localparam [SUM_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
   localparam integer COMPRESS_W = SUM_W;
 
   `include "imt_crx_compress.vh"
 
-  // Add two rows and an offset on one carry chain, keeping the bits above the rounding point
-  function [ROUNDED_W-1:0] add_high;
-    input [SUM_W-1:0] first;
-    input [SUM_W-1:0] second;
-    input [SUM_W-1:0] offset;
-    reg [2*SUM_W-1:0] rows;
-    // The bits below the rounding point are dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [  SUM_W-1:0] total;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      rows = compress(first, second, offset);
-      total = rows[0+:SUM_W] + rows[SUM_W+:SUM_W];
-      add_high = total[SUM_W-1:SHIFT];
-    end
-  endfunction
-
-  // Saturate symmetrically
-  function [SYM_W-1:0] clamp;
-    input signed [ROUNDED_W-1:0] rounded;
-    begin
-      if (rounded > SYM_MAX) clamp = SYM_MAX[SYM_W-1:0];
-      else if (rounded < -SYM_MAX) clamp = -SYM_MAX[SYM_W-1:0];
-      else clamp = rounded[SYM_W-1:0];
-    end
-  endfunction
-
-  // Round half away from zero, then saturate symmetrically
-  // The sum and the sum plus one rounding step come from separate carry chains and are
-  // clamped side by side, so the sign and the bits below the rounding point only select.
-  // A second chain that waits for the sign left too little margin at 400 MHz.
-  function [SYM_W-1:0] round_sat;
-    input [SUM_W-1:0] sum;
-    input [ROUNDED_W-1:0] sum_up;
-    reg round_up;
-    begin
-      round_up  = sum[SHIFT-1] & (~sum[SUM_W-1] | (|sum[SHIFT-2:0]));
-      round_sat = round_up ? clamp(sum_up) : clamp(sum[SUM_W-1:SHIFT]);
-    end
-  endfunction
+  `include "imt_crx_round_sat.vh"
 
   reg                     valid_s3;
   reg                     valid_s4;
@@ -146,33 +107,29 @@ module imt_crx_nco_derot (
   end
 
   // Widen the products
-  wire [SUM_W-1:0] xr_cos_s4 = {nco_xr_cos_s4[PROD_W-1], nco_xr_cos_s4};
-  wire [SUM_W-1:0] xi_sin_s4 = {nco_xi_sin_s4[PROD_W-1], nco_xi_sin_s4};
-  wire [SUM_W-1:0] xi_cos_s4 = {nco_xi_cos_s4[PROD_W-1], nco_xi_cos_s4};
-  wire [SUM_W-1:0] xr_sin_s4 = {nco_xr_sin_s4[PROD_W-1], nco_xr_sin_s4};
-  wire [SUM_W-1:0] yr_cos_s4 = {nco_yr_cos_s4[PROD_W-1], nco_yr_cos_s4};
-  wire [SUM_W-1:0] yi_sin_s4 = {nco_yi_sin_s4[PROD_W-1], nco_yi_sin_s4};
-  wire [SUM_W-1:0] yi_cos_s4 = {nco_yi_cos_s4[PROD_W-1], nco_yi_cos_s4};
-  wire [SUM_W-1:0] yr_sin_s4 = {nco_yr_sin_s4[PROD_W-1], nco_yr_sin_s4};
+  wire [  SUM_W-1:0] xr_cos_s4 = {nco_xr_cos_s4[PROD_W-1], nco_xr_cos_s4};
+  wire [  SUM_W-1:0] xi_sin_s4 = {nco_xi_sin_s4[PROD_W-1], nco_xi_sin_s4};
+  wire [  SUM_W-1:0] xi_cos_s4 = {nco_xi_cos_s4[PROD_W-1], nco_xi_cos_s4};
+  wire [  SUM_W-1:0] xr_sin_s4 = {nco_xr_sin_s4[PROD_W-1], nco_xr_sin_s4};
+  wire [  SUM_W-1:0] yr_cos_s4 = {nco_yr_cos_s4[PROD_W-1], nco_yr_cos_s4};
+  wire [  SUM_W-1:0] yi_sin_s4 = {nco_yi_sin_s4[PROD_W-1], nco_yi_sin_s4};
+  wire [  SUM_W-1:0] yi_cos_s4 = {nco_yi_cos_s4[PROD_W-1], nco_yi_cos_s4};
+  wire [  SUM_W-1:0] yr_sin_s4 = {nco_yr_sin_s4[PROD_W-1], nco_yr_sin_s4};
 
-  // Form each sum and its high part one rounding step up
+  // Add the rounding half to each sum or difference, as a carry-save pair
   // A difference is taken as the sum with the inverted row and a carry of one.
-  wire [SUM_W-1:0] x_real_s4 = xr_cos_s4 + xi_sin_s4;
-  wire [SUM_W-1:0] x_imag_s4 = xi_cos_s4 - xr_sin_s4;
-  wire [SUM_W-1:0] y_real_s4 = yr_cos_s4 + yi_sin_s4;
-  wire [SUM_W-1:0] y_imag_s4 = yi_cos_s4 - yr_sin_s4;
-  wire [ROUNDED_W-1:0] x_real_up_s4 = add_high(xr_cos_s4, xi_sin_s4, ROUND_STEP);
-  wire [ROUNDED_W-1:0] x_imag_up_s4 = add_high(xi_cos_s4, ~xr_sin_s4, ROUND_STEP + 1'b1);
-  wire [ROUNDED_W-1:0] y_real_up_s4 = add_high(yr_cos_s4, yi_sin_s4, ROUND_STEP);
-  wire [ROUNDED_W-1:0] y_imag_up_s4 = add_high(yi_cos_s4, ~yr_sin_s4, ROUND_STEP + 1'b1);
+  wire [2*SUM_W-1:0] x_real_s4 = compress(xr_cos_s4, xi_sin_s4, ROUND_HALF);
+  wire [2*SUM_W-1:0] x_imag_s4 = compress(xi_cos_s4, ~xr_sin_s4, ROUND_HALF + 1'b1);
+  wire [2*SUM_W-1:0] y_real_s4 = compress(yr_cos_s4, yi_sin_s4, ROUND_HALF);
+  wire [2*SUM_W-1:0] y_imag_s4 = compress(yi_cos_s4, ~yr_sin_s4, ROUND_HALF + 1'b1);
 
   // Round and saturate
   always @(posedge clk) begin
     if (valid_s4) begin
-      nco_x_s5[9:0]   <= round_sat(x_real_s4, x_real_up_s4);
-      nco_x_s5[19:10] <= round_sat(x_imag_s4, x_imag_up_s4);
-      nco_y_s5[9:0]   <= round_sat(y_real_s4, y_real_up_s4);
-      nco_y_s5[19:10] <= round_sat(y_imag_s4, y_imag_up_s4);
+      nco_x_s5[9:0]   <= round_sat(x_real_s4[0+:SUM_W], x_real_s4[SUM_W+:SUM_W]);
+      nco_x_s5[19:10] <= round_sat(x_imag_s4[0+:SUM_W], x_imag_s4[SUM_W+:SUM_W]);
+      nco_y_s5[9:0]   <= round_sat(y_real_s4[0+:SUM_W], y_real_s4[SUM_W+:SUM_W]);
+      nco_y_s5[19:10] <= round_sat(y_imag_s4[0+:SUM_W], y_imag_s4[SUM_W+:SUM_W]);
     end
   end
 
