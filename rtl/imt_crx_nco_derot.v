@@ -17,42 +17,35 @@ module imt_crx_nco_derot (
 
   localparam integer SYM_W = CRX_SYM_W;
   localparam integer TRIG_W = CRX_TRIG_W;
-  localparam integer PROD_W = CRX_ROT_PROD_W;
-  localparam integer SUM_W = PROD_W + 1;
+  localparam integer SUM_W = CRX_ROT_PROD_W + 1;
   localparam integer SHIFT = CRX_SIN_SHIFT;
   localparam integer ROUNDED_W = SUM_W - SHIFT;
   localparam [8:0] QUARTER_STEPS = 9'd256;
   localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
-  localparam [SUM_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
   localparam integer COMPRESS_W = SUM_W;
 
   `include "imt_crx_compress.vh"
+  `include "imt_crx_derot.vh"
 
-  `include "imt_crx_round_sat.vh"
-
-  reg                     valid_s3;
-  reg                     valid_s4;
-  reg        [       3:0] nco_quarter_sel;
-  reg        [       7:0] nco_step;
-  reg        [       8:0] nco_step_comp;
-  reg signed [TRIG_W-1:0] nco_sin_k;
-  reg signed [TRIG_W-1:0] nco_sin_comp;
-  reg signed [TRIG_W-1:0] nco_cos;
-  reg signed [TRIG_W-1:0] nco_sin;
-  reg signed [TRIG_W-1:0] nco_cos_s3;
-  reg signed [TRIG_W-1:0] nco_sin_s3;
-  reg        [      19:0] nco_x_s3;
-  reg        [      19:0] nco_y_s3;
-  reg signed [PROD_W-1:0] nco_xr_cos_s4;
-  reg signed [PROD_W-1:0] nco_xi_sin_s4;
-  reg signed [PROD_W-1:0] nco_xi_cos_s4;
-  reg signed [PROD_W-1:0] nco_xr_sin_s4;
-  reg signed [PROD_W-1:0] nco_yr_cos_s4;
-  reg signed [PROD_W-1:0] nco_yi_sin_s4;
-  reg signed [PROD_W-1:0] nco_yi_cos_s4;
-  reg signed [PROD_W-1:0] nco_yr_sin_s4;
-  reg        [      19:0] nco_x_s5;
-  reg        [      19:0] nco_y_s5;
+  reg                      valid_s3;
+  reg                      valid_s4;
+  reg        [        3:0] nco_quarter_sel;
+  reg        [        7:0] nco_step;
+  reg        [        8:0] nco_step_comp;
+  reg signed [ TRIG_W-1:0] nco_sin_k;
+  reg signed [ TRIG_W-1:0] nco_sin_comp;
+  reg signed [ TRIG_W-1:0] nco_cos;
+  reg signed [ TRIG_W-1:0] nco_sin;
+  reg signed [ TRIG_W-1:0] nco_cos_s3;
+  reg signed [ TRIG_W-1:0] nco_sin_s3;
+  reg        [       19:0] nco_x_s3;
+  reg        [       19:0] nco_y_s3;
+  reg        [2*SUM_W-1:0] nco_xr_s4;
+  reg        [2*SUM_W-1:0] nco_xi_s4;
+  reg        [2*SUM_W-1:0] nco_yr_s4;
+  reg        [2*SUM_W-1:0] nco_yi_s4;
+  reg        [       19:0] nco_x_s5;
+  reg        [       19:0] nco_y_s5;
 
   // Look up the quarter-wave table
   always @(*) begin
@@ -92,44 +85,29 @@ module imt_crx_nco_derot (
     end
   end
 
-  // Multiply
+  // Multiply into carry-save pairs of re c + im s and im c - re s, each with the rounding half
+  // Each part recodes itself, so that the products need no decode of the shared factors.
   always @(posedge clk) begin
-    if (valid_s3) begin
-      nco_xr_cos_s4 <= $signed(nco_x_s3[9:0]) * nco_cos_s3;
-      nco_xi_sin_s4 <= $signed(nco_x_s3[19:10]) * nco_sin_s3;
-      nco_xi_cos_s4 <= $signed(nco_x_s3[19:10]) * nco_cos_s3;
-      nco_xr_sin_s4 <= $signed(nco_x_s3[9:0]) * nco_sin_s3;
-      nco_yr_cos_s4 <= $signed(nco_y_s3[9:0]) * nco_cos_s3;
-      nco_yi_sin_s4 <= $signed(nco_y_s3[19:10]) * nco_sin_s3;
-      nco_yi_cos_s4 <= $signed(nco_y_s3[19:10]) * nco_cos_s3;
-      nco_yr_sin_s4 <= $signed(nco_y_s3[9:0]) * nco_sin_s3;
+    if (valid_s3) begin : product
+      reg [3*DIGITS-1:0] digits_xr, digits_xi, digits_yr, digits_yi;
+      digits_xr = recode(nco_x_s3[9:0]);
+      digits_xi = recode(nco_x_s3[19:10]);
+      digits_yr = recode(nco_y_s3[9:0]);
+      digits_yi = recode(nco_y_s3[19:10]);
+      nco_xr_s4 <= reduce(product_rows(digits_xr, digits_xi, 1'b0, nco_cos_s3, nco_sin_s3));
+      nco_xi_s4 <= reduce(product_rows(digits_xi, digits_xr, 1'b1, nco_cos_s3, nco_sin_s3));
+      nco_yr_s4 <= reduce(product_rows(digits_yr, digits_yi, 1'b0, nco_cos_s3, nco_sin_s3));
+      nco_yi_s4 <= reduce(product_rows(digits_yi, digits_yr, 1'b1, nco_cos_s3, nco_sin_s3));
     end
   end
 
-  // Widen the products
-  wire [  SUM_W-1:0] xr_cos_s4 = {nco_xr_cos_s4[PROD_W-1], nco_xr_cos_s4};
-  wire [  SUM_W-1:0] xi_sin_s4 = {nco_xi_sin_s4[PROD_W-1], nco_xi_sin_s4};
-  wire [  SUM_W-1:0] xi_cos_s4 = {nco_xi_cos_s4[PROD_W-1], nco_xi_cos_s4};
-  wire [  SUM_W-1:0] xr_sin_s4 = {nco_xr_sin_s4[PROD_W-1], nco_xr_sin_s4};
-  wire [  SUM_W-1:0] yr_cos_s4 = {nco_yr_cos_s4[PROD_W-1], nco_yr_cos_s4};
-  wire [  SUM_W-1:0] yi_sin_s4 = {nco_yi_sin_s4[PROD_W-1], nco_yi_sin_s4};
-  wire [  SUM_W-1:0] yi_cos_s4 = {nco_yi_cos_s4[PROD_W-1], nco_yi_cos_s4};
-  wire [  SUM_W-1:0] yr_sin_s4 = {nco_yr_sin_s4[PROD_W-1], nco_yr_sin_s4};
-
-  // Add the rounding half to each sum or difference, as a carry-save pair
-  // A difference is taken as the sum with the inverted row and a carry of one.
-  wire [2*SUM_W-1:0] x_real_s4 = compress(xr_cos_s4, xi_sin_s4, ROUND_HALF);
-  wire [2*SUM_W-1:0] x_imag_s4 = compress(xi_cos_s4, ~xr_sin_s4, ROUND_HALF + 1'b1);
-  wire [2*SUM_W-1:0] y_real_s4 = compress(yr_cos_s4, yi_sin_s4, ROUND_HALF);
-  wire [2*SUM_W-1:0] y_imag_s4 = compress(yi_cos_s4, ~yr_sin_s4, ROUND_HALF + 1'b1);
-
-  // Round and saturate
+  // Add, round and saturate
   always @(posedge clk) begin
     if (valid_s4) begin
-      nco_x_s5[9:0]   <= round_sat(x_real_s4[0+:SUM_W], x_real_s4[SUM_W+:SUM_W]);
-      nco_x_s5[19:10] <= round_sat(x_imag_s4[0+:SUM_W], x_imag_s4[SUM_W+:SUM_W]);
-      nco_y_s5[9:0]   <= round_sat(y_real_s4[0+:SUM_W], y_real_s4[SUM_W+:SUM_W]);
-      nco_y_s5[19:10] <= round_sat(y_imag_s4[0+:SUM_W], y_imag_s4[SUM_W+:SUM_W]);
+      nco_x_s5[9:0]   <= round_sat(nco_xr_s4[0+:SUM_W], nco_xr_s4[SUM_W+:SUM_W]);
+      nco_x_s5[19:10] <= round_sat(nco_xi_s4[0+:SUM_W], nco_xi_s4[SUM_W+:SUM_W]);
+      nco_y_s5[9:0]   <= round_sat(nco_yr_s4[0+:SUM_W], nco_yr_s4[SUM_W+:SUM_W]);
+      nco_y_s5[19:10] <= round_sat(nco_yi_s4[0+:SUM_W], nco_yi_s4[SUM_W+:SUM_W]);
     end
   end
 
