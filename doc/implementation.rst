@@ -1373,6 +1373,14 @@ the synthesis memory limit for them. No receiver unit has been laid out.
      - 287,679
      - one endpoint of the product stage of the phase search's derotation
        (Y)
+   * - 10
+     - +126.0
+     - 0
+     - -153
+     - 2,076,172
+     - 278,966
+     - 294,762
+     - none failing; the nearest is the phase search's window minimum
 
 Between the runs the failing paths were pipelined in the RTL: the phase
 search's rotations and metrics, the adaptation's gradient products and
@@ -1386,12 +1394,12 @@ the acquisition count).
 For run 5 the second squaring of the frequency detector was split into
 three multiplier slices and a stage of its own, which cleared its 16
 endpoints. The derotation of the phase search then failed instead. About
-1.1 ns of its product stage is the buffer tree of the sine register, whose
-bits each feed 42 multipliers, and register copies in the RTL would be
-merged by synthesis. For run 6 the fine rotation takes three products per
+1.1 ns of its product stage was the buffer tree of the sine register, whose
+bits each fed 42 multipliers, and register copies in the RTL would be
+merged by synthesis. For run 6 the fine rotation took three products per
 symbol, c (re + im), im (s - c) and re (c + s), so each registered factor
-feeds 21 multipliers. This cut the failing endpoints from 18 to 3 and the
-TNS from -169 ps to -35 ps, but the stage still misses by 21.4 ps behind
+fed 21 multipliers. This cut the failing endpoints from 18 to 3 and the
+TNS from -169 ps to -35 ps, but the stage still missed by 21.4 ps behind
 the buffer tree of s - c. Runs 5 and 6 took 11 minutes each on 4 threads,
 with a peak of 4.6 GB. Run 6 is on the RTL of this landing except the
 frequency loop's count of fast updates, a few flops of control logic that
@@ -1402,7 +1410,7 @@ the register reset change, the weak-pilot rule and the frequency loop's
 count of fast updates, and run 8 on the RTL of this landing, which adds the
 slip confirmation through guarded weak pilots. Both meet 400 MHz at the
 slow corner with no failing endpoint, by +4.0 ps and +3.6 ps, and the
-derotation stage that failed run 6 no longer limits. The margin is small.
+derotation stage that failed run 6 no longer limited, by a small margin.
 Between runs 6 and 7 the worst slack moved by 25 ps with no change on the
 failing path, so synthesis's own variation from unrelated RTL changes is of
 that order, and the margin must be checked again after every RTL change.
@@ -1411,12 +1419,85 @@ Each of the two runs took 3 to 5 minutes on 4 threads, with a peak of
 
 Run 9, on commit fde5594, has the receiver RTL of run 8 and the port budgets
 of section "Constraints" (70% of the period by default, the APB request and
-response ports at 35%). It misses the clock by 4.1 ps at one endpoint of the
-derotation's product stage (Y), the stage on which runs 5 and 6 failed, and
-the miss lies within the variation between runs. Its layout estimate
-of -181 ps is set by the APB response from ``pwdata`` to ``pslverr``, which
-the estimate starts from the clock at the port rather than at a register,
-and the next estimate, -117 ps, is in the adaptation's tap windows. It took
-132 s on 2 threads with a peak of 3,991 MB. An earlier run on the same RTL,
-before ``paddr`` and ``pwdata`` joined the APB group, missed by 426.4 ps on
-the path from ``pwdata`` to ``pslverr`` alone.
+response ports at 35%). It missed the clock by 4.1 ps at one endpoint of the
+derotation's product stage (Y), and the decision's outlier bound kept
+4.9 ps. It took 132 s on 2 threads with a peak of 3,991 MB.
+
+Run 10, on commit 69c6036, meets 400 MHz with +126.0 ps and no failing
+endpoint. Between runs 9 and 10 the stages that sat at the limit of what
+synthesis builds were restructured in the RTL, with latency, ports and
+every result unchanged. Synthesis here builds each adder as a ripple chain
+of full adders, about 50 ps a bit, and for a product whose operand is
+shared it recodes that operand once and drives the decoded selects to every
+multiplier through single large gates. A stage that held such a decode and
+a chain, or two chains in series, is slow by construction, so its slack
+stays near the period and moves with unrelated changes. These stages are
+restructured:
+
+* Both derotations, the phase search's and the frequency unit's, form
+  re c + im s and im c - re s, with the rounding half, from radix-4 Booth
+  digits of the symbol's parts, recoded per symbol, so that only the factor
+  registers fan out. Explicit 3:2 compressors reduce the rows to a
+  carry-save pair in the product stage, and the next stage adds the pair
+  and the pair less one side by side, selects by the sign of the second sum
+  and saturates. The rows, the tree and the rounding are one set of
+  functions in ``rtl/include/imt_crx_derot.vh``, with the factor taken as
+  signed.
+* The outlier bound of the phase search's decision is eight rows of the
+  mean gated by the limit bits, with the floor in free bits of the first
+  row, four compressor levels and one adder.
+* The demapper's scale products are rows of the scale gated by the bits of
+  each magnitude, reduced by compressors to one adder.
+
+The compressor is one function, in ``rtl/include/imt_crx_compress.vh``.
+
+.. list-table:: Restructured stages, worst slack
+   :header-rows: 1
+
+   * - Stage
+     - Run 9 (ps)
+     - Run 10 (ps)
+   * - Phase search derotation, products (stage 9)
+     - -4.1
+     - +528.7
+   * - Phase search derotation, add, round and saturate (stage 10)
+     - +17.9
+     - +756.7
+   * - Phase search outlier bound
+     - +4.9
+     - +474.4
+   * - Demapper scale products (d2)
+     - +32.8
+     - +529.2
+   * - Frequency unit derotation, products (s4)
+     - +116.6
+     - +661.7
+   * - Frequency unit derotation, add, round and saturate (s5)
+     - +54.4
+     - more than +800
+
+The nearest paths of run 10 are the phase search's window minimum
+(+126.0 ps) and the frequency detector's cross products (+159.7 ps). The
+layout estimate of -153 ps is set by the APB response from ``pwdata`` to
+``pslverr``, which the estimate starts from the clock at the port rather
+than at a register. The run took 334 s on 4 threads with a peak of
+4,512 MB, and ``SYNTH_NEAR_PS=800`` listed the endpoints within 800 ps of
+the period.
+
+The frequency unit's multiply stage shows why such a stage had to be
+restructured rather than left with a small margin. With its RTL unchanged
+it kept +116.6 ps in run 9 and +76.1 ps in three runs of the intermediate
+RTL of this work, and it missed by 85.8 ps once its rounding stage, the
+stage after it, was rebuilt. A path that synthesis does not press moves
+further. The frequency unit's phase stage (``nco_phase_s2``), whose RTL did
+not change, kept +155.0 ps in run 9, between +38.7 ps and +219.8 ps in the
+intermediate runs, and +246.9 ps in run 10.
+
+To find the stages nearest that limit, the same synthesis was run on the
+RTL of run 10 with a copy of ``syn/imt_top.sdc`` whose ``clk_period`` is
+2,250 ps (``SYNTH_SDC`` points ``make synth-crx`` at it). That probe is no
+target of the design. It misses by 70.1 ps in the adaptation's tap
+accumulators, 47.8 ps and 18.2 ps in two stages of the frequency detector's
+cross products and 43.1 ps in the phase search's window minimum, and every
+other stage meets it. Those four stages are the ones to restructure first
+if the margin must grow.

@@ -328,7 +328,7 @@ targets are those of the receiver's plan.
 | Polarization tracking, 50 krad/s, reference channel at 14.5 dB | no lock loss, within 0.2 dB of static | no lock loss in 5 seeds, +0.02 to +0.13 dB, on commit 3be8360 | `make crx-accuracy-rtl` |
 | Floating-point model's own penalty with its default steps | | 0.37 dB on AWGN, 0.55 dB on the reference channel | `make crx-accuracy` |
 | End to end through the FEC | 200 blocks at 15 dB on the reference channel, every payload exact and every block clean | 200 of 200 clean and exact at 15 dB with the FEC's registers at their reset values (seed 1 in the list; seeds 2 to 5 run by hand, each 200 of 200), 30 of 30 at 20 dB | `make test` (crx_system_long, crx_system) |
-| Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | -4.1 ps at one endpoint of the phase search's derotation, layout estimate -181 ps (run 9, with the port budgets of this landing and the RTL of run 8); run 8 under the earlier port budgets gave +3.6 ps, TNS 0, 2,015,713 cells, 278,454 flops, 287,835 um², layout estimate +35 ps | `make synth-crx` |
+| Clock, whole receiver, 400 MHz, ASAP7 slow corner | 0 ps or more | +126.0 ps, TNS 0, 2,076,172 cells, 278,966 flops, 294,762 um², layout estimate -153 ps at the APB response (run 10, commit 69c6036); the nearest path is the phase search's window minimum | `make synth-crx` |
 | Line and branch coverage, receiver cover points | 90% per unit and in total, every cover point | every unit 97.9% or more of lines and 92.9% or more of branch arms, 99.4% (995 of 1,001) and 97.9% (699 of 714) in all, every required point hit, 24 of 24 runs passed, on commit 13d715f with the receiver's list alone | `make coverage` |
 | Formal proofs | proved, or bounded with its depth | 4 proved by k-induction at depth 2: input unit order, tags and data; acquisition rules and timeouts; pilot delay-line order; register responses, commits, commands, snapshot and interrupt (32 processor seconds) | `make formal` |
 | Receiver mutants | each killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent (R03, R16), 2 waived (R05, R12) | `make mutants` |
@@ -339,7 +339,7 @@ targets are those of the receiver's plan.
 |---|---|
 | Not released | The receiver has not been laid out, and the rows below are open. |
 | Weak pilot at the step pilot (review finding RX17) | A weak pilot among a slip's confirming pilots now confirms it, but a weak pilot at the step's first pilot or just before it still gives a disagreement and then the slip, which erases two regions (320 lanes) against the target of at most 180 lanes per slip. No symbol in a wrong quadrant leaves unerased. A weak pilot is never a slip, so the fix needs a new rule and its review. |
-| 400 MHz missed by a small margin | Run 9, with the port budgets of this landing and the receiver RTL of run 8, misses by 4.1 ps at one endpoint of the phase search's derotation, with a layout estimate of -181 ps at the APB response from `pwdata` to `pslverr` and -117 ps in the adaptation's tap windows. Runs 7 and 8 met the clock by +4.0 ps and +3.6 ps, and run 6 missed by 21.4 ps on a path that later runs did not change, so the slack moves by about 25 ps between runs. See the implementation notes. |
+| Receiver timing margin | Run 10 meets 400 MHz by 126.0 ps. A probe of the same synthesis at a 2,250 ps period, which is no target, misses by up to 70 ps in four stages (the adaptation's tap accumulators, two stages of the frequency detector's cross products and the phase search's window minimum), so these sit nearest the limit of what synthesis builds. The frequency unit's multiply stage went from +76.1 ps to -85.8 ps with its own RTL unchanged before it was restructured, so a margin holds only for the RTL on which it was measured. See the implementation notes. |
 | Lock losses near BER 1e-2 | In the sweep of commit 3be8360 no run lost lock. On earlier RTL one run on the reference channel at 13.75 dB and two AWGN runs at 13 and 13.5 dB did, and the last two were not rerun. |
 | Detector gain before lock | At full gain the frequency detector also follows its own noise while CMA converges. In one draw the oscillator wandered to +516 MHz before lock, 34 MHz short of the point where a -500 MHz carrier would alias and hold the receiver until ACQ_TIMEOUT. A higher FD_THRESH reset value would help and has not been tried. |
 | Floating-point model on the reference channel | Its seeds 3 and 4 stay at BER 1.7e-2 to 4.8e-2 and never reach 1e-2; the cause is not found, and the fixed-point gap on that channel rests on seeds 1, 2 and 5. |
