@@ -1440,16 +1440,17 @@ restructured:
   registers fan out. Explicit 3:2 compressors reduce the rows to a
   carry-save pair in the product stage, and the next stage adds the pair
   and the pair less one side by side, selects by the sign of the second sum
-  and saturates. The rows, the tree and the rounding are one set of
-  functions in ``rtl/include/imt_crx_derot.vh``, with the factor taken as
-  signed.
+  and saturates. The rows and the rounding are one set of functions in
+  ``rtl/include/imt_crx_derot.vh``, with the factor taken as signed.
 * The outlier bound of the phase search's decision is eight rows of the
   mean gated by the limit bits, with the floor in free bits of the first
   row, four compressor levels and one adder.
 * The demapper's scale products are rows of the scale gated by the bits of
   each magnitude, reduced by compressors to one adder.
 
-The compressor is one function, in ``rtl/include/imt_crx_compress.vh``.
+The 3:2 compressor and the tree that reduces any number of rows with it,
+level by level, are in ``rtl/include/imt_crx_compress.vh`` and serve all
+four stages.
 
 .. list-table:: Restructured stages, worst slack
    :header-rows: 1

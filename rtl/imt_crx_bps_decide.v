@@ -36,6 +36,7 @@ module imt_crx_bps_decide (
   localparam integer ROWS = LIMIT_W;
   localparam integer ROWS_W = ROWS * PROD_W;
   localparam integer COMPRESS_W = PROD_W;
+  localparam integer COMPRESS_ROWS = ROWS;
 
   reg     [    SUMS_W-1:0] bps_sum_prev_q;
   reg     [    SUMS_W-1:0] bps_sum_hold_q;
@@ -65,10 +66,7 @@ module imt_crx_bps_decide (
   wire    [       B_W-1:0] bps_step;
   wire    [     IDX_W-1:0] bps_u_next;
   reg     [    ROWS_W-1:0] bps_rows;
-  wire    [  6*PROD_W-1:0] bps_level1;
-  wire    [  4*PROD_W-1:0] bps_level2;
-  wire    [  3*PROD_W-1:0] bps_level3;
-  wire    [  2*PROD_W-1:0] bps_level4;
+  wire    [  2*PROD_W-1:0] bps_pair;
 
   integer                  phase;
   integer                  level;
@@ -198,27 +196,10 @@ module imt_crx_bps_decide (
   end
 
   // Reduce eight rows to two
-  assign bps_level1 = {
-    bps_rows[6*PROD_W+:2*PROD_W],
-    compress(bps_rows[5*PROD_W+:PROD_W], bps_rows[4*PROD_W+:PROD_W], bps_rows[3*PROD_W+:PROD_W]),
-    compress(bps_rows[2*PROD_W+:PROD_W], bps_rows[PROD_W+:PROD_W], bps_rows[0+:PROD_W])
-  };
-  assign bps_level2 = {
-    compress(
-        bps_level1[5*PROD_W+:PROD_W], bps_level1[4*PROD_W+:PROD_W], bps_level1[3*PROD_W+:PROD_W]
-    ),
-    compress(bps_level1[2*PROD_W+:PROD_W], bps_level1[PROD_W+:PROD_W], bps_level1[0+:PROD_W])
-  };
-  assign bps_level3 = {
-    bps_level2[3*PROD_W+:PROD_W],
-    compress(bps_level2[2*PROD_W+:PROD_W], bps_level2[PROD_W+:PROD_W], bps_level2[0+:PROD_W])
-  };
-  assign bps_level4 = compress(
-      bps_level3[2*PROD_W+:PROD_W], bps_level3[PROD_W+:PROD_W], bps_level3[0+:PROD_W]
-  );
+  assign bps_pair = reduce(bps_rows);
 
   // Add the last two rows
-  assign bps_bound_next = bps_level4[0+:PROD_W] + bps_level4[PROD_W+:PROD_W];
+  assign bps_bound_next = bps_pair[0+:PROD_W] + bps_pair[PROD_W+:PROD_W];
 
   // Register the setting once, and form the limit of the word after the one entering stage 7
   always @(posedge clk or negedge rst_n) begin

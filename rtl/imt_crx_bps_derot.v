@@ -24,9 +24,7 @@ module imt_crx_bps_derot (
   localparam integer FINE_STEP = 8;
   localparam integer QUARTER = 256;
   localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
-  localparam integer COMPRESS_W = SUM_W;
 
-  `include "imt_crx_compress.vh"
   `include "imt_crx_derot.vh"
 
   reg                        valid_s8;

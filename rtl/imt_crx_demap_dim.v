@@ -33,6 +33,7 @@ module imt_crx_demap_dim (
   localparam signed [SUM_W-1:0] LLR_TOP = CRX_LLR_MAX[SUM_W-1:0];
   localparam signed [SUM_W-1:0] LLR_BOTTOM = LLR_BOTTOM_VALUE[SUM_W-1:0];
   localparam integer COMPRESS_W = PART_LO_W;
+  localparam integer COMPRESS_ROWS = CRX_DEM_MAG_W;
 
   // Distances from the decision thresholds
   wire [CRX_DEM_MAG_W-1:0] value_abs = d0_value[CRX_SYM_W-1] ? -d0_value : d0_value;
@@ -65,11 +66,7 @@ module imt_crx_demap_dim (
     input [CRX_DEM_MAG_W-1:0] mag;
     input [SCALE_LO_W-1:0] scale;
     reg [CRX_DEM_MAG_W*PART_LO_W-1:0] rows;
-    reg [7*PART_LO_W-1:0] level1;
-    reg [5*PART_LO_W-1:0] level2;
-    reg [4*PART_LO_W-1:0] level3;
-    reg [3*PART_LO_W-1:0] level4;
-    reg [2*PART_LO_W-1:0] level5;
+    reg [2*PART_LO_W-1:0] pair;
     integer row;
     begin
       // Gate the scale with each magnitude bit
@@ -79,39 +76,9 @@ module imt_crx_demap_dim (
         } << row;
       end
 
-      // Reduce ten rows to two
-      level1 = {
-        rows[9*PART_LO_W+:PART_LO_W],
-        compress(
-            rows[8*PART_LO_W+:PART_LO_W], rows[7*PART_LO_W+:PART_LO_W], rows[6*PART_LO_W+:PART_LO_W]
-        ),
-        compress(
-            rows[5*PART_LO_W+:PART_LO_W], rows[4*PART_LO_W+:PART_LO_W], rows[3*PART_LO_W+:PART_LO_W]
-        ),
-        compress(rows[2*PART_LO_W+:PART_LO_W], rows[PART_LO_W+:PART_LO_W], rows[0+:PART_LO_W])
-      };
-      level2 = {
-        level1[6*PART_LO_W+:PART_LO_W],
-        compress(
-            level1[5*PART_LO_W+:PART_LO_W],
-            level1[4*PART_LO_W+:PART_LO_W],
-            level1[3*PART_LO_W+:PART_LO_W]
-        ),
-        compress(level1[2*PART_LO_W+:PART_LO_W], level1[PART_LO_W+:PART_LO_W], level1[0+:PART_LO_W])
-      };
-      level3 = {
-        level2[3*PART_LO_W+:2*PART_LO_W],
-        compress(level2[2*PART_LO_W+:PART_LO_W], level2[PART_LO_W+:PART_LO_W], level2[0+:PART_LO_W])
-      };
-      level4 = {
-        level3[3*PART_LO_W+:PART_LO_W],
-        compress(level3[2*PART_LO_W+:PART_LO_W], level3[PART_LO_W+:PART_LO_W], level3[0+:PART_LO_W])
-      };
-      level5 = compress(level4[2*PART_LO_W+:PART_LO_W], level4[PART_LO_W+:PART_LO_W],
-                        level4[0+:PART_LO_W]);
-
-      // Resolve the last two rows
-      scale_product = level5[0+:PART_LO_W] + level5[PART_LO_W+:PART_LO_W];
+      // Reduce ten rows to two and resolve them
+      pair = reduce(rows);
+      scale_product = pair[0+:PART_LO_W] + pair[PART_LO_W+:PART_LO_W];
     end
   endfunction
 

@@ -22,9 +22,7 @@ module imt_crx_nco_derot (
   localparam integer ROUNDED_W = SUM_W - SHIFT;
   localparam [8:0] QUARTER_STEPS = 9'd256;
   localparam signed [ROUNDED_W-1:0] SYM_MAX = CRX_SYM_MAX[ROUNDED_W-1:0];
-  localparam integer COMPRESS_W = SUM_W;
 
-  `include "imt_crx_compress.vh"
   `include "imt_crx_derot.vh"
 
   reg                      valid_s3;

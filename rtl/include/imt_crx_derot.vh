@@ -1,10 +1,12 @@
 // Derotation arithmetic
-// The including module sets SYM_W, TRIG_W, SUM_W, SHIFT, ROUNDED_W and SYM_MAX, and includes
-// the carry-save adder with COMPRESS_W set to SUM_W. A part is SYM_W bits and a factor TRIG_W
-// bits, both signed, and a sum of two products with the rounding half fits SUM_W bits.
+// The including module sets SYM_W, TRIG_W, SUM_W, SHIFT, ROUNDED_W and SYM_MAX. A part is SYM_W
+// bits and a factor TRIG_W bits, both signed, and a sum of two products with the rounding half
+// fits SUM_W bits.
 
 localparam integer DIGITS = (SYM_W + 1) / 2;
 localparam integer ROWS = 2 * DIGITS + 2;
+localparam integer COMPRESS_W = SUM_W;
+localparam integer COMPRESS_ROWS = ROWS;
 localparam [SUM_W-TRIG_W-2:0] ROW_PAD = 0;
 
 // Add the rounding half and take off the leading bit of every row, 2^TRIG_W for each digit
@@ -12,6 +14,8 @@ localparam [SUM_W-TRIG_W-2:0] ROW_PAD = 0;
 localparam integer SIGN_WEIGHT = (1 << (TRIG_W + 1)) * (((1 << (2 * DIGITS)) - 1) / 3);
 localparam integer BIAS = (1 << (SHIFT - 1)) - SIGN_WEIGHT;
 localparam [SUM_W-1:0] ROW_BIAS = BIAS[SUM_W-1:0];
+
+`include "imt_crx_compress.vh"
 
 // Recode a part into radix-4 Booth digits, {negative, two, one} each
 function [3*DIGITS-1:0] recode;
@@ -36,7 +40,7 @@ function [TRIG_W:0] multiple;
   input [2:0] digit;
   input negate;
   input [TRIG_W-1:0] factor;
-  reg          negative;
+  reg            negative;
   reg [TRIG_W:0] value;
   begin
     negative = digit[2] ^ negate;
@@ -73,37 +77,6 @@ function [ROWS*SUM_W-1:0] product_rows;
   end
 endfunction
 
-// Reduce twelve rows to a carry-save pair in five levels (8, 6, 4, 3 and 2 rows)
-function [2*SUM_W-1:0] reduce;
-  input [ROWS*SUM_W-1:0] rows;
-  reg [8*SUM_W-1:0] level_1;
-  reg [6*SUM_W-1:0] level_2;
-  reg [4*SUM_W-1:0] level_3;
-  reg [3*SUM_W-1:0] level_4;
-  begin
-    level_1 = {
-      compress(rows[11*SUM_W+:SUM_W], rows[10*SUM_W+:SUM_W], rows[9*SUM_W+:SUM_W]),
-      compress(rows[8*SUM_W+:SUM_W], rows[7*SUM_W+:SUM_W], rows[6*SUM_W+:SUM_W]),
-      compress(rows[5*SUM_W+:SUM_W], rows[4*SUM_W+:SUM_W], rows[3*SUM_W+:SUM_W]),
-      compress(rows[2*SUM_W+:SUM_W], rows[1*SUM_W+:SUM_W], rows[0*SUM_W+:SUM_W])
-    };
-    level_2 = {
-      level_1[6*SUM_W+:2*SUM_W],
-      compress(level_1[5*SUM_W+:SUM_W], level_1[4*SUM_W+:SUM_W], level_1[3*SUM_W+:SUM_W]),
-      compress(level_1[2*SUM_W+:SUM_W], level_1[1*SUM_W+:SUM_W], level_1[0*SUM_W+:SUM_W])
-    };
-    level_3 = {
-      compress(level_2[5*SUM_W+:SUM_W], level_2[4*SUM_W+:SUM_W], level_2[3*SUM_W+:SUM_W]),
-      compress(level_2[2*SUM_W+:SUM_W], level_2[1*SUM_W+:SUM_W], level_2[0*SUM_W+:SUM_W])
-    };
-    level_4 = {
-      level_3[3*SUM_W+:SUM_W],
-      compress(level_3[2*SUM_W+:SUM_W], level_3[1*SUM_W+:SUM_W], level_3[0*SUM_W+:SUM_W])
-    };
-    reduce = compress(level_4[2*SUM_W+:SUM_W], level_4[1*SUM_W+:SUM_W], level_4[0*SUM_W+:SUM_W]);
-  end
-endfunction
-
 // Saturate symmetrically
 function [SYM_W-1:0] saturate;
   input signed [ROUNDED_W-1:0] value;
@@ -125,8 +98,8 @@ function [SYM_W-1:0] round_sat;
   reg [2*SUM_W-1:0] less;
   // The bits below the rounding point only carry
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [SUM_W-1:0] total;
-  reg [SUM_W-1:0] total_less;
+  reg [  SUM_W-1:0] total;
+  reg [  SUM_W-1:0] total_less;
   /* verilator lint_on UNUSEDSIGNAL */
   begin
     less = compress(sum, carry, {SUM_W{1'b1}});
